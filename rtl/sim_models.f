@@ -1,0 +1,1 @@
+rtl/sim_models/fakeregfile_128x64.sv

@@ -1,0 +1,143 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it
+and worked only from the requirements and the plan. They worked concrete
+cases through it and reported the faults they could show. A second pass over
+the plan later added the rows from 9 on. Every fault below was fixed in the
+plan or in the specification before the affected RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Back-to-back headers with 64 credits and a sink stall of 35 cycles
+       leave 64 results outstanding for good, so every later header waits
+       about 64 cycles although the sink is ready throughout its life.
+     - high
+     - The credit limit is the pipeline depth plus the credit return delay
+       (28), the result queue has that many entries, and the pipeline depth
+       stays at or below 36.
+     - Top-level test ``latency``: every header's latency, exactly 27 with
+       an empty queue and at most 40 whenever the sink was ready; full rate
+       in ``throughput``.
+   * - 2
+     - A 64-byte frame with IPv4 IHL 5, total length 22 and UDP takes its
+       ports from the Ethernet pad and matches a port rule. The same happens
+       with IPv6 payload length 0.
+     - medium
+     - Every byte the key needs is bounded by the frame end and by the
+       datagram end. Crossing either is truncated.
+     - Extractor testbench directed cases (total length 22 with UDP, payload
+       length 0 with TCP, an extension header crossing the payload end).
+   * - 3
+     - An IPv6 header carrying ::ffff:10.1.2.3 has the same key as IPv4
+       10.1.2.3 and is permitted by an IPv4 rule.
+     - medium
+     - A 2-bit address family field in the key and the descriptor. The
+       ingress source port is narrowed to 10 bits to make room.
+     - Top-level test ``mapped_v4``.
+   * - 4
+     - A table delete of a key that is absent from the table but covered by
+       a broader overflow rule clears that rule and reports OK.
+     - medium
+     - The overflow branch of a table command needs an equal descriptor and
+       an equal value, and it is taken only when the table has no pending
+       match.
+     - Top-level test ``ovf_not_duplicate`` for the insert side. The delete
+       side needs table deletes and is in the test plan.
+   * - 5
+     - An insert with k cuckoo moves costs 2 + 3k probes, not about 1.3, and
+       a long kick path holds the engine long enough for 8 more pushes to
+       overflow the command FIFO.
+     - medium
+     - Budget restated (about 2,200 cycles per insert and delete pair at
+       full traffic, against 6,000). The control CPU reads the FIFO level
+       before it pushes. A push on a full FIFO is answered SLVERR and changes
+       nothing.
+     - Top-level test ``cmd_fifo_full``. The insert-rate target run is in
+       the test plan.
+   * - 6
+     - No reduced size brings the whole block under the layout cell limit.
+     - medium
+     - Layout runs unit by unit at the smallest parameters from one
+       configuration and SDC, and the full size is synthesized and timed.
+     - Not built yet (layout and synthesis targets).
+   * - 7
+     - 16,384 slots at 90% fill hold 14,746 rules plus 64 in the overflow,
+       not 16,384.
+     - medium
+     - Capacity is stated as at least 90% of each table's slots plus the
+       overflow. 16,384 is the slot count and the rule-index space.
+     - The fill target test, in the test plan.
+   * - 8
+     - The clock floor was computed as 597.4 MHz (it is 597.33). The engine
+       could start a command while the reset initialization owns the write
+       ports. A sync write that marks its own row dirty would never end.
+     - low
+     - Figures corrected. The engine waits for the end of initialization.
+       Sync writes clear dirty bits and never set one.
+     - ``cmd_fifo_full`` pushes commands during initialization. Commit tests
+       wait for every commit's status.
+   * - 9
+     - An untagged IPv6 frame of 300 bytes has a hop-by-hop header at byte
+       54 with length 8, so a fragment header starts at byte 126 and its
+       offset lies at bytes 128 and 129. No class was raised and a
+       non-first fragment was looked up as a normal packet. With length 9
+       the next header byte itself lies outside the window.
+     - medium
+     - Every byte the extension walk needs (next header, length, fragment
+       offset) is checked against the window, and a byte past it raises
+       chain past window. Offsets are wide enough never to wrap.
+     - Extractor testbench directed cases for both frames.
+   * - 10
+     - The key looked up for an exception with action classify was not
+       defined, so a 64-byte IPv4 frame from 10.0.0.1 with total length
+       1500 could hit or miss a deny rule on 10.0.0.1/32 depending on the
+       reading.
+     - medium
+     - The specification lists, for each class and the layer where it is
+       raised, which key fields are kept. Every other field is zero.
+     - Extractor testbench directed and random cases against the model.
+   * - 11
+     - A 64-byte frame with IPv4 IHL 5 and total length 10 is both
+       truncated and a length mismatch, and the two classes can have
+       different actions.
+     - medium
+     - One total order of the checks, in which the length checks come
+       before the missing-byte checks of the same layer.
+     - Extractor testbench directed cases (total length 10 in a 64-byte
+       frame, total length 46 in a 30-byte frame).
+   * - 12
+     - The update engine, the mask-and-hash unit and admission were in none
+       of the planned layout runs, so a hold or routing failure in them
+       would pass.
+     - medium
+     - The layout runs include them, with the same configuration, SDC and
+       pass criteria.
+     - Not built yet (layout target).
+   * - 13
+     - A write of one to a "status available" pending bit that a push had
+       set could remove the event of a status pushed just before the write,
+       leaving irq low with a status in the FIFO.
+     - medium
+     - Status available is the level "status FIFO not empty" and clears
+       only by reading the FIFO. For FULL and INVALID a new event wins over
+       a clear in the same cycle.
+     - Top-level test ``irq_status_level``.
+
+Cases worked through and found sound: cuckoo moves with the copy written
+before the source is overwritten and both ways read in one cycle with write
+forwarding, kick paths that pass one bucket twice, a failed kick search that
+leaves the tables unchanged, a delete of a rule being moved (one command at a
+time), a commit with packets mid-pipeline and back-to-back commits, a delete
+and re-insert of one key before a commit, long sink stalls with probes in
+empty slots, the six-rule example in five tables, 255/256 admission, overflow
+tree timing against the table path, H3 depth, RAM read timing, and the macro
+and flop counts.

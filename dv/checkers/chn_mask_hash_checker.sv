@@ -1,0 +1,106 @@
+// Probe handshake and slot invariants of the mask and hash unit, bound into chn_mask_hash.
+module chn_mask_hash_checker
+  import chn_acl_pkg::*;
+#(
+    parameter int unsigned NUM_TABLES   = NUM_TABLES_DEFAULT,
+    parameter int unsigned ROWS_PER_WAY = ROWS_PER_WAY_DEFAULT
+) (
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 ext_meta_valid_s13,
+    input logic                                                 ext_meta_probe_s13,
+    input logic                                                 eng_hash_probe_valid,
+    input logic                                                 hash_eng_probe_ready,
+    input chn_probe_t                                           eng_hash_probe,
+    input logic                                                 ovf_meta_valid_s14,
+    input logic                                                 ovf_meta_probe_s14,
+    input logic                                                 tbl_meta_valid_s16,
+    input logic                                                 tbl_meta_probe_s16,
+    input logic       [NUM_TABLES-1:0][NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s16
+);
+
+  logic probe_accept_s13;
+
+  assign probe_accept_s13 = eng_hash_probe_valid && hash_eng_probe_ready;
+
+  // ---------------------------------------------------------------------------
+  // SLOT CONTENTS
+  // ---------------------------------------------------------------------------
+  a_extractor_sends_no_probe :
+  assert property (@(posedge clk) disable iff (!rst_n) !ext_meta_probe_s13)
+  else $error("probe flag set on the extractor slot");
+
+  a_header_probe_exclusive_s14 :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ovf_meta_valid_s14 && ovf_meta_probe_s14))
+  else $error("header and probe in the same slot at s14");
+
+  a_header_probe_exclusive_s16 :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tbl_meta_valid_s16 && tbl_meta_probe_s16))
+  else $error("header and probe in the same slot at s16");
+
+  // ---------------------------------------------------------------------------
+  // PROBE HANDSHAKE
+  // ---------------------------------------------------------------------------
+  a_probe_ready_without_header :
+  assert property (@(posedge clk) disable iff (!rst_n) hash_eng_probe_ready == !ext_meta_valid_s13)
+  else $error("probe ready does not follow the header slot");
+
+  a_probe_held_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_hash_probe_valid && !hash_eng_probe_ready
+      |=> eng_hash_probe_valid && $stable(
+      eng_hash_probe
+  ))
+  else $error("probe dropped or changed before it was accepted");
+
+  a_probe_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_accept_s13 |=> ovf_meta_probe_s14)
+  else $error("accepted probe missing at s14");
+
+  a_probe_not_invented :
+  assert property (@(posedge clk) disable iff (!rst_n) !probe_accept_s13 |=> !ovf_meta_probe_s14)
+  else $error("probe at s14 that was never accepted");
+
+  a_probe_row_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_hash_probe_valid && eng_hash_probe.row_mode |-> 32'(eng_hash_probe.row) < ROWS_PER_WAY)
+  else $error("row probe of row %0d past the table", eng_hash_probe.row);
+
+  // ---------------------------------------------------------------------------
+  // ROWS
+  // ---------------------------------------------------------------------------
+  for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_table
+    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
+      a_row_in_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tbl_meta_valid_s16 || tbl_meta_probe_s16
+          |-> 32'(hash_tbl_row_s16[table_index][way]) < ROWS_PER_WAY)
+      else
+        $error(
+            "table %0d way %0d: row %0d past the table",
+            table_index,
+            way,
+            hash_tbl_row_s16[table_index][way]
+        );
+    end
+  end
+
+endmodule
+
+bind chn_mask_hash chn_mask_hash_checker #(
+    .NUM_TABLES  (NUM_TABLES),
+    .ROWS_PER_WAY(ROWS_PER_WAY)
+) u_mask_hash_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ext_meta_valid_s13  (ext_hash_meta_s13.valid),
+    .ext_meta_probe_s13  (ext_hash_meta_s13.probe),
+    .eng_hash_probe_valid(eng_hash_probe_valid),
+    .hash_eng_probe_ready(hash_eng_probe_ready),
+    .eng_hash_probe      (eng_hash_probe),
+    .ovf_meta_valid_s14  (hash_ovf_meta_s14.valid),
+    .ovf_meta_probe_s14  (hash_ovf_meta_s14.probe),
+    .tbl_meta_valid_s16  (hash_tbl_meta_s16.valid),
+    .tbl_meta_probe_s16  (hash_tbl_meta_s16.probe),
+    .hash_tbl_row_s16    (hash_tbl_row_s16)
+);

@@ -1,0 +1,230 @@
+// Per-table key masking and H3 row hashing, with the probe injection point.
+module chn_mask_hash
+  import chn_acl_pkg::*;
+  import chn_h3_pkg::*;
+#(
+    parameter int unsigned NUM_TABLES   = NUM_TABLES_DEFAULT,
+    parameter int unsigned ROWS_PER_WAY = ROWS_PER_WAY_DEFAULT
+) (
+    input  logic                                                 clk,
+    input  logic                                                 rst_n,
+    // header from the extractor
+    input  chn_meta_t                                            ext_hash_meta_s13,
+    input  chn_key_t                                             ext_hash_key_s13,
+    // probe from the engine
+    input  logic                                                 eng_hash_probe_valid,
+    output logic                                                 hash_eng_probe_ready,
+    input  chn_probe_t                                           eng_hash_probe,
+    input  chn_desc_t  [NUM_TABLES-1:0]                          eng_hash_tbl_desc,
+    // to the overflow array
+    output chn_meta_t                                            hash_ovf_meta_s14,
+    output chn_key_t                                             hash_ovf_key_s14,
+    output chn_desc_t                                            hash_ovf_desc_s14,
+    // to the tables
+    output chn_meta_t                                            hash_tbl_meta_s16,
+    output chn_key_t   [NUM_TABLES-1:0]                          hash_tbl_key_s16,
+    output logic       [NUM_TABLES-1:0][NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s16,
+    output logic                                                 hash_tbl_readback_way_s16,
+    output logic       [           1:0]                          hash_tbl_readback_slot_s16
+);
+
+  localparam int unsigned ROW_BITS = $clog2(ROWS_PER_WAY);
+
+  // The XOR trees are cut after 44-bit key groups, about 22 XOR inputs per
+  // group, and the seven group parities are combined in the next stage.
+  localparam int unsigned HASH_GROUPS = 7;
+  localparam int unsigned GROUP_W = KEY_W / HASH_GROUPS;
+
+  if (GROUP_W * HASH_GROUPS != KEY_W || H3_KEY_W != KEY_W || H3_TABLES < NUM_TABLES
+      || H3_OUT_W < ROW_BITS) begin : g_bad_config
+    $error("chn_mask_hash: H3 matrices do not fit the key, tables or rows");
+  end
+
+  typedef logic [ROW_BITS-1:0] row_t;
+
+  // ---------------------------------------------------------------------------
+  // TABLE MASKS
+  // ---------------------------------------------------------------------------
+  // A mask register reloads only when its descriptor changes (set-tuple).
+  chn_desc_t [NUM_TABLES-1:0] desc_q;
+  chn_key_t  [NUM_TABLES-1:0] mask_q;
+
+  for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_mask
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        desc_q[table_index] <= '0;
+        mask_q[table_index] <= '0;
+      end else if (eng_hash_tbl_desc[table_index] != desc_q[table_index]) begin
+        desc_q[table_index] <= eng_hash_tbl_desc[table_index];
+        mask_q[table_index] <= chn_desc_mask(eng_hash_tbl_desc[table_index]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S13 INPUT MUX
+  // ---------------------------------------------------------------------------
+  logic            header_s13;
+  logic            probe_take_s13;
+  chn_meta_t       meta_s14;
+  chn_key_t        key_s14;
+  chn_desc_t       desc_s14;
+  logic            row_mode_s14;
+  row_t            probe_row_s14;
+  logic            readback_way_s14;
+  logic      [1:0] readback_slot_s14;
+
+  assign header_s13 = ext_hash_meta_s13.valid;
+  assign hash_eng_probe_ready = !header_s13;
+  assign probe_take_s13 = eng_hash_probe_valid && !header_s13;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_s14 <= '0;
+    end else if (header_s13) begin
+      meta_s14       <= ext_hash_meta_s13;
+      meta_s14.probe <= 1'b0;
+    end else begin
+      meta_s14 <= '{valid: 1'b0, probe: probe_take_s13, gen: 1'b0, exc_class: EXC_NONE};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (header_s13) begin
+      key_s14           <= ext_hash_key_s13;
+      desc_s14          <= '0;
+      row_mode_s14      <= 1'b0;
+      probe_row_s14     <= '0;
+      readback_way_s14  <= 1'b0;
+      readback_slot_s14 <= '0;
+    end else if (probe_take_s13) begin
+      key_s14           <= eng_hash_probe.key;
+      desc_s14          <= eng_hash_probe.desc;
+      row_mode_s14      <= eng_hash_probe.row_mode;
+      probe_row_s14     <= eng_hash_probe.row[ROW_BITS-1:0];
+      readback_way_s14  <= eng_hash_probe.readback_way;
+      readback_slot_s14 <= eng_hash_probe.readback_slot;
+    end
+  end
+
+  assign hash_ovf_meta_s14 = meta_s14;
+  assign hash_ovf_key_s14  = key_s14;
+  assign hash_ovf_desc_s14 = desc_s14;
+
+  // ---------------------------------------------------------------------------
+  // S14 MASK AND GROUP PARITIES
+  // ---------------------------------------------------------------------------
+  chn_meta_t                                                               meta_s15;
+  chn_key_t                                                                key_s15;
+  logic                                                                    row_mode_s15;
+  row_t                                                                    probe_row_s15;
+  logic                                                                    readback_way_s15;
+  logic      [           1:0]                                              readback_slot_s15;
+  logic      [NUM_TABLES-1:0][NUM_WAYS-1:0][HASH_GROUPS-1:0][ROW_BITS-1:0] parity_s15;
+  logic                                                                    load_s15;
+
+  assign load_s15 = meta_s14.valid || meta_s14.probe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_s15 <= '0;
+    end else begin
+      meta_s15 <= meta_s14;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_s15) begin
+      key_s15           <= key_s14;
+      row_mode_s15      <= row_mode_s14;
+      probe_row_s15     <= probe_row_s14;
+      readback_way_s15  <= readback_way_s14;
+      readback_slot_s15 <= readback_slot_s14;
+    end
+  end
+
+  for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_table
+    logic [KEY_W-1:0] masked_key_s14;
+
+    assign masked_key_s14 = key_s14 & mask_q[table_index];
+
+    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
+      for (genvar group = 0; group < HASH_GROUPS; group++) begin : g_group
+        for (genvar row_bit = 0; row_bit < ROW_BITS; row_bit++) begin : g_bit
+          always_ff @(posedge clk) begin
+            if (load_s15) begin
+              parity_s15[table_index][way][group][row_bit] <= ^(
+                  masked_key_s14[group*GROUP_W+:GROUP_W]
+                  & H3_COLUMN[table_index][way][row_bit][group*GROUP_W+:GROUP_W]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S15 ROW REGISTERS
+  // ---------------------------------------------------------------------------
+  chn_meta_t                                meta_s16;
+  chn_key_t                                 key_s16;
+  logic                                     readback_way_s16;
+  logic      [           1:0]               readback_slot_s16;
+  row_t      [NUM_TABLES-1:0][NUM_WAYS-1:0] row_s16;
+  logic                                     load_s16;
+
+  assign load_s16 = meta_s15.valid || meta_s15.probe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      meta_s16 <= '0;
+    end else begin
+      meta_s16 <= meta_s15;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_s16) begin
+      key_s16           <= key_s15;
+      readback_way_s16  <= readback_way_s15;
+      readback_slot_s16 <= readback_slot_s15;
+    end
+  end
+
+  for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_row
+    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
+      row_t hash_s15;
+
+      always_comb begin
+        hash_s15 = '0;
+        for (int unsigned group = 0; group < HASH_GROUPS; group++) begin
+          hash_s15 ^= parity_s15[table_index][way][group];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (load_s16) begin
+          row_s16[table_index][way] <= row_mode_s15 ? probe_row_s15 : hash_s15;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // OUTPUTS
+  // ---------------------------------------------------------------------------
+  // The key travels unmasked and is masked at the output, which saves a
+  // 308-bit register per table. The mask cannot change under a key in flight
+  // because the engine changes a descriptor only while its table is empty.
+  assign hash_tbl_meta_s16 = meta_s16;
+  assign hash_tbl_readback_way_s16 = readback_way_s16;
+  assign hash_tbl_readback_slot_s16 = readback_slot_s16;
+
+  for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_out
+    assign hash_tbl_key_s16[table_index] = key_s16 & mask_q[table_index];
+    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
+      assign hash_tbl_row_s16[table_index][way] = ROW_W'(row_s16[table_index][way]);
+    end
+  end
+
+endmodule

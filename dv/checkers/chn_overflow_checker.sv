@@ -1,0 +1,73 @@
+// Assertions bound into the overflow array.
+// Disable terms sample the reset on the clock, and only some struct fields are checked.
+/* verilator lint_off SYNCASYNCNET */
+/* verilator lint_off UNUSEDSIGNAL */
+module chn_overflow_checker
+  import chn_acl_pkg::*;
+#(
+    parameter int unsigned OVERFLOW_ENTRIES = OVERFLOW_ENTRIES_DEFAULT
+) (
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input chn_meta_t                                        hash_ovf_meta_s14,
+    input chn_ovf_wr_t                                      eng_ovf_wr,
+    input chn_hit_t                                         ovf_rsv_hit_s20,
+    input logic        [OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0] ovf_eng_valid
+);
+
+  // ---------------------------------------------------------------------------
+  // SLOT TRACKING
+  // ---------------------------------------------------------------------------
+  logic [OVF_LAT-1:0] header_q;  // s15 .. s20
+  logic [OVF_LAT-1:0] probe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_q <= '0;
+      probe_q  <= '0;
+    end else begin
+      header_q <= {header_q[OVF_LAT-2:0], hash_ovf_meta_s14.valid};
+      probe_q  <= {probe_q[OVF_LAT-2:0], hash_ovf_meta_s14.probe};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // INPUTS
+  // ---------------------------------------------------------------------------
+  a_header_or_probe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(hash_ovf_meta_s14.valid && hash_ovf_meta_s14.probe));
+
+  a_sync_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_ovf_wr.en && eng_ovf_wr.sync |-> !eng_ovf_wr.entry_en);
+
+  a_sync_one_generation :
+  assert property (@(posedge clk) disable iff (!rst_n) eng_ovf_wr.en && eng_ovf_wr.sync |-> $onehot(
+      eng_ovf_wr.valid_en
+  ));
+
+  // The best-hit tree reads priority and rule index a cycle after the
+  // compare, so rule fields must only change while the entry is free.
+  a_rewrite_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_ovf_wr.en && !eng_ovf_wr.sync && eng_ovf_wr.entry_en
+      && 32'(eng_ovf_wr.index) < OVERFLOW_ENTRIES
+      |-> ovf_eng_valid[eng_ovf_wr.index] == '0);
+
+  // ---------------------------------------------------------------------------
+  // BEST HIT
+  // ---------------------------------------------------------------------------
+  a_miss_fields_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      header_q[OVF_LAT-1] && !ovf_rsv_hit_s20.hit
+      |-> ovf_rsv_hit_s20.prio == '0 && ovf_rsv_hit_s20.rule == '0);
+
+  a_probe_no_hit :
+  assert property (@(posedge clk) disable iff (!rst_n) probe_q[OVF_LAT-1] |-> !ovf_rsv_hit_s20.hit);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on SYNCASYNCNET */
+
+bind chn_overflow chn_overflow_checker #(.OVERFLOW_ENTRIES(OVERFLOW_ENTRIES)) u_checker (.*);

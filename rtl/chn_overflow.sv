@@ -1,0 +1,207 @@
+// Overflow array: flop-based ternary rules compared with every key, best hit by a pipelined tree.
+module chn_overflow
+  import chn_acl_pkg::*;
+#(
+    parameter int unsigned OVERFLOW_ENTRIES = OVERFLOW_ENTRIES_DEFAULT
+) (
+    input  logic                                             clk,
+    input  logic                                             rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */  // exception class
+    input  chn_meta_t                                        hash_ovf_meta_s14,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  chn_key_t                                         hash_ovf_key_s14,
+    input  chn_desc_t                                        hash_ovf_desc_s14,
+    input  chn_ovf_wr_t                                      eng_ovf_wr,
+    output chn_hit_t                                         ovf_rsv_hit_s20,
+    output logic        [OVERFLOW_ENTRIES-1:0]               ovf_eng_match_s20,
+    output logic        [OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0] ovf_eng_valid
+);
+
+  // The compare fills s14, the reduction has the stages from s15 to s20.
+  // Levels that do not get a stage of their own are merged into the first.
+  localparam int unsigned REDUCE_STAGES = OVF_LAT - 1;
+  localparam int unsigned LEVELS = $clog2(OVERFLOW_ENTRIES);
+  localparam int unsigned LEAVES = 1 << LEVELS;
+  localparam int unsigned MERGED_LEVELS = (LEVELS > REDUCE_STAGES) ? LEVELS - REDUCE_STAGES : 0;
+  localparam int unsigned TREE_STAGES = LEVELS - MERGED_LEVELS;
+  localparam int unsigned TAIL_STAGES = REDUCE_STAGES - TREE_STAGES;
+
+  typedef struct packed {
+    chn_key_t          value;  // masked key
+    chn_key_t          mask;
+    chn_desc_t         desc;
+    logic [PRIO_W-1:0] prio;
+    logic [RULE_W-1:0] rule;
+  } ovf_rule_t;
+
+  if (OVERFLOW_ENTRIES < 2 || OVERFLOW_ENTRIES > MAX_OVERFLOW_ENTRIES) begin : g_bad_entries
+    $error("OVERFLOW_ENTRIES out of range");
+  end
+
+  // ---------------------------------------------------------------------------
+  // SLOT CONTROL
+  // ---------------------------------------------------------------------------
+  logic                     slot_busy_s14;
+  logic [REDUCE_STAGES-1:0] slot_header_q;  // s15 .. s19
+  logic [REDUCE_STAGES-1:0] slot_probe_q;
+  logic [REDUCE_STAGES-1:0] slot_busy_q;
+
+  assign slot_busy_s14 = hash_ovf_meta_s14.valid || hash_ovf_meta_s14.probe;
+  assign slot_busy_q   = slot_header_q | slot_probe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_header_q <= '0;
+      slot_probe_q  <= '0;
+    end else begin
+      slot_header_q <= {slot_header_q[REDUCE_STAGES-2:0], hash_ovf_meta_s14.valid};
+      slot_probe_q  <= {slot_probe_q[REDUCE_STAGES-2:0], hash_ovf_meta_s14.probe};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ENTRIES AND COMPARE
+  // ---------------------------------------------------------------------------
+  chn_key_t                        write_mask;
+  logic                            write_sync;
+  logic     [OVERFLOW_ENTRIES-1:0] entry_hit_s14;
+  logic     [OVERFLOW_ENTRIES-1:0] entry_match_s14;
+  logic     [OVERFLOW_ENTRIES-1:0] entry_hit_s15;
+  chn_hit_t [          LEAVES-1:0] leaf_s15;
+
+  assign write_mask = chn_desc_mask(eng_ovf_wr.desc);
+  assign write_sync = eng_ovf_wr.en && eng_ovf_wr.sync;
+
+  for (genvar entry = 0; entry < OVERFLOW_ENTRIES; entry++) begin : g_entry
+    ovf_rule_t                rule_q;
+    logic      [NUM_GENS-1:0] valid_q;
+    logic                     selected;
+    logic                     key_equal_s14;
+
+    assign selected = eng_ovf_wr.en && !eng_ovf_wr.sync && (int'(eng_ovf_wr.index) == entry);
+
+    // rule fields
+    always_ff @(posedge clk) begin
+      if (selected && eng_ovf_wr.entry_en) begin
+        rule_q.value <= eng_ovf_wr.entry.key & write_mask;
+        rule_q.mask  <= write_mask;
+        rule_q.desc  <= eng_ovf_wr.desc;
+        rule_q.prio  <= eng_ovf_wr.entry.prio;
+        rule_q.rule  <= eng_ovf_wr.entry.rule;
+      end
+    end
+
+    // generation bits, sync copies the other generation
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        valid_q <= '0;
+      end else begin
+        for (int unsigned gen = 0; gen < NUM_GENS; gen++) begin
+          if (selected && eng_ovf_wr.valid_en[gen]) begin
+            valid_q[gen] <= eng_ovf_wr.entry.valid[gen];
+          end else if (write_sync && eng_ovf_wr.valid_en[gen]) begin
+            valid_q[gen] <= valid_q[NUM_GENS-1-gen];
+          end
+        end
+      end
+    end
+
+    assign ovf_eng_valid[entry] = valid_q;
+
+    // ternary compare
+    assign key_equal_s14 = (hash_ovf_key_s14 & rule_q.mask) == rule_q.value;
+    assign entry_hit_s14[entry] = hash_ovf_meta_s14.valid && key_equal_s14
+        && valid_q[hash_ovf_meta_s14.gen];
+    assign entry_match_s14[entry] = hash_ovf_meta_s14.probe && key_equal_s14
+        && (rule_q.desc == hash_ovf_desc_s14) && (valid_q != '0);
+
+    // Priority and rule index are read a cycle after the compare. This is safe
+    // because the engine rewrites an entry only while both its valid bits are clear.
+    assign leaf_s15[entry].hit = entry_hit_s15[entry];
+    assign leaf_s15[entry].prio = entry_hit_s15[entry] ? rule_q.prio : '0;
+    assign leaf_s15[entry].rule = entry_hit_s15[entry] ? rule_q.rule : '0;
+  end
+
+  for (genvar leaf = OVERFLOW_ENTRIES; leaf < LEAVES; leaf++) begin : g_pad
+    assign leaf_s15[leaf] = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (slot_busy_s14) begin
+      entry_hit_s15 <= entry_hit_s14;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PROBE MATCH VECTOR
+  // ---------------------------------------------------------------------------
+  logic [OVF_LAT-1:0][OVERFLOW_ENTRIES-1:0] match_q;  // s15 .. s20
+
+  always_ff @(posedge clk) begin
+    if (hash_ovf_meta_s14.probe) begin
+      match_q[0] <= entry_match_s14;
+    end
+    for (int unsigned stage = 1; stage < OVF_LAT; stage++) begin
+      if (slot_probe_q[stage-1]) begin
+        match_q[stage] <= match_q[stage-1];
+      end
+    end
+  end
+
+  assign ovf_eng_match_s20 = match_q[OVF_LAT-1];
+
+  // ---------------------------------------------------------------------------
+  // BEST HIT TREE
+  // ---------------------------------------------------------------------------
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int unsigned NODES = LEAVES >> (level + 1);
+
+    chn_hit_t [2*NODES-1:0] in_hit;
+    chn_hit_t [  NODES-1:0] best_hit;
+    chn_hit_t [  NODES-1:0] out_hit;
+
+    if (level == 0) begin : g_leaves
+      assign in_hit = leaf_s15;
+    end else begin : g_inner
+      assign in_hit = g_level[level-1].out_hit;
+    end
+
+    // higher priority wins, then the lower rule index; a full tie keeps the lower entry
+    for (genvar node = 0; node < NODES; node++) begin : g_node
+      chn_hit_t left;
+      chn_hit_t right;
+      logic     right_wins;
+
+      assign left = in_hit[2*node];
+      assign right = in_hit[2*node+1];
+      assign right_wins = {right.hit, right.prio, ~right.rule} > {left.hit, left.prio, ~left.rule};
+      assign best_hit[node] = right_wins ? right : left;
+    end
+
+    if (level < MERGED_LEVELS) begin : g_merged
+      assign out_hit = best_hit;
+    end else begin : g_staged
+      always_ff @(posedge clk) begin
+        if (slot_busy_q[level-MERGED_LEVELS]) begin
+          out_hit <= best_hit;
+        end
+      end
+    end
+  end
+
+  // delay to s20 when the tree is shorter than the stages
+  chn_hit_t [TAIL_STAGES:0] tail_hit;
+
+  assign tail_hit[0] = g_level[LEVELS-1].out_hit[0];
+
+  for (genvar tail = 1; tail <= TAIL_STAGES; tail++) begin : g_tail
+    always_ff @(posedge clk) begin
+      if (slot_busy_q[TREE_STAGES+tail-1]) begin
+        tail_hit[tail] <= tail_hit[tail-1];
+      end
+    end
+  end
+
+  assign ovf_rsv_hit_s20 = tail_hit[TAIL_STAGES];
+
+endmodule

@@ -1,0 +1,48 @@
+# Build, lint and test entry points. Build products go to BUILD.
+BUILD ?= build
+SEEDS ?= 1 2 3
+JOBS ?= 4
+
+RTL_F := rtl/chn_acl.f
+SIM_F := rtl/sim_models.f
+VERILATOR := verilator
+VFLAGS := --binary --timing --assert -O2 -Wall -Wno-fatal -j $(JOBS)
+export TMPDIR := /tmp
+
+MODEL_SRC := dv/model/chn_ref_parse_pkg.sv dv/model/chn_frame_pkg.sv
+EXT_RTL := rtl/chn_acl_pkg.sv rtl/chn_ext_pkg.sv rtl/chn_ext_ip_header.sv \
+	rtl/chn_ext_walk_step.sv rtl/chn_key_extract.sv
+EXT_TB := dv/tb/ext/chn_ext_cases_pkg.sv dv/tb/ext/chn_ext_tb_pkg.sv \
+	dv/tb/ext/chn_ext_if.sv dv/tb/ext/chn_ext_tb.sv
+
+.PHONY: all lint elab test test-ext test-model model clean
+
+all: lint elab test
+
+# LINT
+lint:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) -f $(SIM_F) --top-module chn_acl_top
+	slang -f $(RTL_F) rtl/sim_models/fakeregfile_128x64.sv --top chn_acl_top
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
+
+# TESTS
+$(BUILD)/model_check/Vchn_ref_parse_check: $(MODEL_SRC) dv/tb/ext/chn_ext_cases_pkg.sv dv/tb/ext/chn_ref_parse_check.sv
+	$(VERILATOR) $(VFLAGS) --top-module chn_ref_parse_check --Mdir $(@D) $^
+
+$(BUILD)/ext_tb/Vchn_ext_tb: $(EXT_RTL) $(MODEL_SRC) $(EXT_TB) dv/checkers/chn_key_extract_checker.sv
+	$(VERILATOR) $(VFLAGS) --top-module chn_ext_tb --Mdir $(@D) $^
+
+test-model: $(BUILD)/model_check/Vchn_ref_parse_check
+	$<
+
+test-ext: $(BUILD)/ext_tb/Vchn_ext_tb
+	for seed in $(SEEDS); do $< +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed || exit 1; done
+
+test: test-model test-ext
+
+clean:
+	rm -rf $(BUILD)

@@ -44,5 +44,17 @@ test-ext: $(BUILD)/ext_tb/Vchn_ext_tb
 
 test: test-model test-ext
 
+# UPDATE PROTOCOL MODELS (rumur, outside CI)
+MODEL_THREADS ?= 4
+
+model:
+	mkdir -p $(BUILD)/model
+	for name in update_msgs update_pipe; do \
+	  rumur --deadlock-detection stuck --threads $(MODEL_THREADS) \
+	    --output $(BUILD)/model/$$name.c model/$$name.m || exit 1; \
+	  cc -O2 -mcx16 -o $(BUILD)/model/$$name $(BUILD)/model/$$name.c -lpthread || exit 1; \
+	  timeout 300 $(BUILD)/model/$$name || exit 1; \
+	done
+
 clean:
 	rm -rf $(BUILD)

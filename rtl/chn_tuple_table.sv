@@ -7,8 +7,10 @@ module chn_tuple_table
 ) (
     input  logic                                          clk,
     input  logic                                          rst_n,
-    // lookup or probe
+    // lookup or probe; the exception class travels on the top's delay line
+    /* verilator lint_off UNUSEDSIGNAL */
     input  chn_meta_t                                     hash_tbl_meta_s16,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  chn_key_t                                      hash_tbl_key_s16,
     input  logic           [     NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s16,
     input  logic                                          hash_tbl_readback_way_s16,

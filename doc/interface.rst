@@ -246,9 +246,10 @@ prefixes are ignored.
   once.
 - Commit. Flips G and completes after the shadow copy.
 
-A rule slot becomes free again only after the commit that follows its
-delete. Moves along a cuckoo path never change which rules either generation
-holds.
+A slot holding a committed rule becomes free only after the commit that
+follows the rule's delete. A rule inserted and deleted again before any commit
+frees its slot at once. Moves along a cuckoo path never change which rules
+either generation holds.
 
 Status word
 ~~~~~~~~~~~
@@ -261,14 +262,15 @@ Bits      Field       Meaning
 [5]       way         table way
 [7:6]     slot        slot in the bucket
 [15:8]    row         table row, or the overflow entry number when [4] is set
-[19:16]   table       table number
+[19:16]   table       the command's table for table insert, table delete and
+                      set tuple, else zero
 [27:20]   tag         software tag from the command
 [30:28]   reserved    zero
 [31]      valid       set when the read popped a status
 ========  ==========  ================================================================
 
-The location is the slot written by an insert, or the slot or entry cleared
-by a delete. It is zero for every other status and command.
+The location (bits [15:4]) is the slot written by an insert, or the slot or
+entry cleared by a delete. It is zero for every other status and command.
 
 Exception classes
 -----------------

@@ -1,0 +1,98 @@
+// Probe response capture for the command's table and the overflow, with free and match selection.
+module chn_eng_response
+  import chn_acl_pkg::*;
+#(
+    parameter int unsigned NUM_TABLES = NUM_TABLES_DEFAULT,
+    parameter int unsigned OVERFLOW_ENTRIES = OVERFLOW_ENTRIES_DEFAULT,
+    localparam int unsigned SLOT_INDEX_W = $clog2(SLOTS_PER_ROW)
+) (
+    input logic clk,
+    input logic gen,
+    input logic [TABLE_W-1:0] table_id,
+    input logic probe_rsp_valid_s20,
+    input chn_probe_rsp_t [NUM_TABLES-1:0] tbl_eng_rsp_s20,
+    input logic [OVERFLOW_ENTRIES-1:0] ovf_eng_match_s20,
+    input logic [OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0] ovf_eng_valid,
+    // captured table response, slot index = way * 4 + slot
+    output logic [NUM_WAYS-1:0][ROW_W-1:0] rsp_row,
+    output logic [NUM_WAYS-1:0][SLOTS_PER_BUCKET-1:0][NUM_GENS-1:0] rsp_valid,
+    output chn_entry_t rsp_readback,
+    output logic [SLOTS_PER_ROW-1:0] slot_free,
+    output logic [SLOTS_PER_ROW-1:0] slot_shadow_match,
+    output logic [SLOT_INDEX_W-1:0] free_index,
+    output logic [SLOT_INDEX_W-1:0] match_index,
+    // captured overflow response
+    output logic ovf_has_free,
+    output logic ovf_has_match,
+    output logic [OVF_INDEX_W-1:0] ovf_free_index,
+    output logic [OVF_INDEX_W-1:0] ovf_match_index
+);
+
+  function automatic logic [SLOT_INDEX_W-1:0] first_slot(logic [SLOTS_PER_ROW-1:0] vector);
+    logic [SLOT_INDEX_W-1:0] index;
+    index = '0;
+    for (int slot = SLOTS_PER_ROW - 1; slot >= 0; slot--) begin
+      if (vector[slot]) begin
+        index = SLOT_INDEX_W'(slot);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [OVF_INDEX_W-1:0] first_entry(logic [OVERFLOW_ENTRIES-1:0] vector);
+    logic [OVF_INDEX_W-1:0] index;
+    index = '0;
+    for (int entry = OVERFLOW_ENTRIES - 1; entry >= 0; entry--) begin
+      if (vector[entry]) begin
+        index = OVF_INDEX_W'(entry);
+      end
+    end
+    return index;
+  endfunction
+
+  // CAPTURE
+  // Live overflow bits are taken with the response; no write is made while a probe is out.
+  chn_probe_rsp_t                        rsp_q;
+  logic           [OVERFLOW_ENTRIES-1:0] ovf_shadow_match_s20;
+  logic           [OVERFLOW_ENTRIES-1:0] ovf_free_s20;
+  logic           [OVERFLOW_ENTRIES-1:0] ovf_shadow_match_q;
+  logic           [OVERFLOW_ENTRIES-1:0] ovf_free_q;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < OVERFLOW_ENTRIES; entry++) begin
+      ovf_shadow_match_s20[entry] = ovf_eng_match_s20[entry] && ovf_eng_valid[entry][!gen];
+      ovf_free_s20[entry] = ovf_eng_valid[entry] == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_rsp_valid_s20) begin
+      rsp_q <= tbl_eng_rsp_s20[table_id];
+      ovf_shadow_match_q <= ovf_shadow_match_s20;
+      ovf_free_q <= ovf_free_s20;
+    end
+  end
+
+  assign rsp_row = rsp_q.row;
+  assign rsp_valid = rsp_q.valid;
+  assign rsp_readback = rsp_q.readback;
+
+  // SELECTION
+  always_comb begin
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      for (int unsigned slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
+        slot_free[way*SLOTS_PER_BUCKET+slot] = rsp_q.valid[way][slot] == '0;
+        slot_shadow_match[way*SLOTS_PER_BUCKET+slot] = rsp_q.key_equal[way][slot]
+            && rsp_q.valid[way][slot][!gen];
+      end
+    end
+  end
+
+  assign free_index = first_slot(slot_free);
+  assign match_index = first_slot(slot_shadow_match);
+  assign ovf_has_free = |ovf_free_q;
+  assign ovf_has_match = |ovf_shadow_match_q;
+  assign ovf_free_index = first_entry(ovf_free_q);
+  assign ovf_match_index = first_entry(ovf_shadow_match_q);
+
+endmodule

@@ -1,0 +1,87 @@
+// Engine write registers for the tables and the overflow, with the dirty row bitmap.
+module chn_eng_write_port
+  import chn_acl_pkg::*;
+#(
+    parameter int unsigned NUM_TABLES   = NUM_TABLES_DEFAULT,
+    parameter int unsigned ROWS_PER_WAY = ROWS_PER_WAY_DEFAULT
+) (
+    input  logic                                                            clk,
+    input  logic                                                            rst_n,
+    input  logic                                                            gen,
+    // entry writes, presented in the next cycle
+    input  chn_tbl_wr_t                                                     tbl_wr,
+    input  chn_ovf_wr_t                                                     ovf_wr,
+    // sync write built from a row probe response
+    input  logic                                                            sync_load,
+    input  logic        [       ROW_W-1:0]                                  sync_row_s20,
+    input  logic        [  NUM_TABLES-1:0][SLOTS_PER_ROW-1:0][NUM_GENS-1:0] sync_valid_s20,
+    // to the tables and the overflow
+    output chn_tbl_wr_t                                                     eng_tbl_wr,
+    output logic        [  NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]               eng_tbl_sync_bits,
+    output chn_ovf_wr_t                                                     eng_ovf_wr,
+    output logic        [ROWS_PER_WAY-1:0]                                  dirty_rows
+);
+
+  localparam int unsigned ROW_BITS = $clog2(ROWS_PER_WAY);
+
+  logic                                              tbl_en_q;
+  logic                                              ovf_en_q;
+  chn_tbl_wr_t                                       tbl_wr_q;  // en field unused
+  chn_ovf_wr_t                                       ovf_wr_q;  // en field unused
+  logic        [  NUM_TABLES-1:0][SLOTS_PER_ROW-1:0] sync_bits_q;
+  logic        [ROWS_PER_WAY-1:0]                    dirty_q;
+
+  // ENABLES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_en_q <= 1'b0;
+      ovf_en_q <= 1'b0;
+    end else begin
+      tbl_en_q <= tbl_wr.en || sync_load;
+      ovf_en_q <= ovf_wr.en;
+    end
+  end
+
+  // PAYLOAD
+  // A sync write copies the active bit of every slot into the shadow bit.
+  always_ff @(posedge clk) begin
+    if (sync_load) begin
+      tbl_wr_q <= '0;
+      tbl_wr_q.sync <= 1'b1;
+      tbl_wr_q.row <= sync_row_s20;
+      tbl_wr_q.valid_en[!gen] <= 1'b1;
+      for (int unsigned table_index = 0; table_index < NUM_TABLES; table_index++) begin
+        for (int unsigned slot = 0; slot < SLOTS_PER_ROW; slot++) begin
+          sync_bits_q[table_index][slot] <= sync_valid_s20[table_index][slot][gen];
+        end
+      end
+    end else if (tbl_wr.en) begin
+      tbl_wr_q <= tbl_wr;
+    end
+    if (ovf_wr.en) begin
+      ovf_wr_q <= ovf_wr;
+    end
+  end
+
+  always_comb begin
+    eng_tbl_wr = tbl_wr_q;
+    eng_tbl_wr.en = tbl_en_q;
+    eng_ovf_wr = ovf_wr_q;
+    eng_ovf_wr.en = ovf_en_q;
+  end
+
+  assign eng_tbl_sync_bits = sync_bits_q;
+
+  // DIRTY ROWS
+  // Every entry write marks its row, and a sync write clears it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dirty_q <= '0;
+    end else if (tbl_en_q) begin
+      dirty_q[tbl_wr_q.row[ROW_BITS-1:0]] <= !tbl_wr_q.sync;
+    end
+  end
+
+  assign dirty_rows = dirty_q;
+
+endmodule

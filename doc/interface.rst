@@ -216,8 +216,10 @@ Opcode    Command         Operands                                Statuses
 other     none                                                    INVALID
 ========  ==============  ======================================  ========================
 
-A table number at or above NUM_TABLES, an illegal descriptor and an unknown
-opcode give INVALID and change nothing. The key is masked by the descriptor
+A table number at or above NUM_TABLES in a table insert, table delete or set
+tuple, an illegal descriptor in an overflow command or a set tuple, and an
+unknown opcode give INVALID and change nothing. Other commands ignore the
+fields they do not use. The key is masked by the descriptor
 (the table's or the command's) before it is used, so key bits outside the
 prefixes are ignored.
 
@@ -227,7 +229,8 @@ prefixes are ignored.
   covers the key with another descriptor is no duplicate. Otherwise the rule
   is placed in one of its two buckets, moving resident rules of that table
   along a cuckoo path of at most KICK_BOUND moves when both buckets are full
-  (status OK with the final location). When no path is found the table is
+  (status OK with the final location). The path is found by a random walk,
+  which can miss a path that exists. When no path is found the table is
   left unchanged and the rule is placed in a free overflow entry with the
   table's descriptor (SPILLED, location in the overflow), or the insert fails
   with FULL.

@@ -14,8 +14,13 @@ EXT_RTL := rtl/chn_acl_pkg.sv rtl/chn_ext_pkg.sv rtl/chn_ext_ip_header.sv \
 	rtl/chn_ext_walk_step.sv rtl/chn_key_extract.sv
 EXT_TB := dv/tb/ext/chn_ext_cases_pkg.sv dv/tb/ext/chn_ext_tb_pkg.sv \
 	dv/tb/ext/chn_ext_if.sv dv/tb/ext/chn_ext_tb.sv
+ENG_RTL := rtl/chn_acl_pkg.sv $(wildcard rtl/chn_eng_*.sv) rtl/chn_update_engine.sv
+ENG_TB := dv/tb/eng/chn_eng_tb_if.sv dv/tb/eng/chn_eng_model_pkg.sv dv/tb/eng/chn_eng_tb_pkg.sv \
+	dv/tb/eng/chn_eng_tests_pkg.sv dv/tb/eng/chn_eng_tb.sv
+# engine testbench sizes: tables/rows/overflow entries
+ENG_SIZES ?= 4/32/16 16/128/64
 
-.PHONY: all lint elab test test-ext test-model model clean
+.PHONY: all lint elab test test-ext test-eng test-model model clean
 
 all: lint elab test
 
@@ -36,13 +41,26 @@ $(BUILD)/model_check/Vchn_ref_parse_check: $(MODEL_SRC) dv/tb/ext/chn_ext_cases_
 $(BUILD)/ext_tb/Vchn_ext_tb: $(EXT_RTL) $(MODEL_SRC) $(EXT_TB) dv/checkers/chn_key_extract_checker.sv
 	$(VERILATOR) $(VFLAGS) --top-module chn_ext_tb --Mdir $(@D) $^
 
+$(BUILD)/eng_tb_%/Vchn_eng_tb: $(ENG_RTL) $(ENG_TB) dv/checkers/chn_update_engine_checker.sv
+	$(VERILATOR) $(VFLAGS) --timescale 1ns/1ps --top-module chn_eng_tb \
+	  -GNUM_TABLES=$(word 1,$(subst _, ,$*)) -GROWS_PER_WAY=$(word 2,$(subst _, ,$*)) \
+	  -GOVERFLOW_ENTRIES=$(word 3,$(subst _, ,$*)) \
+	  --Mdir $(@D) $^
+
 test-model: $(BUILD)/model_check/Vchn_ref_parse_check
 	$<
 
 test-ext: $(BUILD)/ext_tb/Vchn_ext_tb
 	for seed in $(SEEDS); do $< +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed || exit 1; done
 
-test: test-model test-ext
+ENG_BINS := $(foreach size,$(ENG_SIZES),$(BUILD)/eng_tb_$(subst /,_,$(size))/Vchn_eng_tb)
+
+test-eng: $(ENG_BINS)
+	for bin in $(ENG_BINS); do for seed in $(SEEDS); do \
+	  $$bin +TEST=all +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
+	done; done
+
+test: test-model test-ext test-eng
 
 # UPDATE PROTOCOL MODELS (rumur, outside CI)
 MODEL_THREADS ?= 4

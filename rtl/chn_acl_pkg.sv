@@ -82,11 +82,11 @@ package chn_acl_pkg;
   typedef struct packed {
     logic [ADDR_W-1:0]    src_addr;  // [307:180]
     logic [ADDR_W-1:0]    dst_addr;  // [179:52]
-    logic [L4_W-1:0]      src_l4;  // [51:36]
-    logic [L4_W-1:0]      dst_l4;  // [35:20]
+    logic [L4_W-1:0]      src_l4;    // [51:36]
+    logic [L4_W-1:0]      dst_l4;    // [35:20]
     logic [PROTO_W-1:0]   protocol;  // [19:12]
-    logic [FAMILY_W-1:0]  family;  // [11:10]
-    logic [IN_PORT_W-1:0] in_port;  // [9:0]
+    logic [FAMILY_W-1:0]  family;    // [11:10]
+    logic [IN_PORT_W-1:0] in_port;   // [9:0]
   } chn_key_t;
 
   // ---------------------------------------------------------------------------
@@ -96,11 +96,11 @@ package chn_acl_pkg;
   typedef struct packed {
     logic [7:0] src_addr_len;  // [35:28] 0..128
     logic [7:0] dst_addr_len;  // [27:20] 0..128
-    logic [4:0] src_l4_len;  // [19:15] 0..16
-    logic [4:0] dst_l4_len;  // [14:10] 0..16
+    logic [4:0] src_l4_len;    // [19:15] 0..16
+    logic [4:0] dst_l4_len;    // [14:10] 0..16
     logic [3:0] protocol_len;  // [9:6]   0..8
-    logic [1:0] family_len;  // [5:4]   0..2
-    logic [3:0] in_port_len;  // [3:0]   0..10
+    logic [1:0] family_len;    // [5:4]   0..2
+    logic [3:0] in_port_len;   // [3:0]   0..10
   } chn_desc_t;
 
   localparam int unsigned DESC_W = $bits(chn_desc_t);
@@ -128,11 +128,11 @@ package chn_acl_pkg;
     chn_key_t mask;
     mask.src_addr = chn_prefix_mask(ADDR_W, 32'(desc.src_addr_len));
     mask.dst_addr = chn_prefix_mask(ADDR_W, 32'(desc.dst_addr_len));
-    mask.src_l4 = L4_W'(chn_prefix_mask(L4_W, 32'(desc.src_l4_len)));
-    mask.dst_l4 = L4_W'(chn_prefix_mask(L4_W, 32'(desc.dst_l4_len)));
+    mask.src_l4   = L4_W'(chn_prefix_mask(L4_W, 32'(desc.src_l4_len)));
+    mask.dst_l4   = L4_W'(chn_prefix_mask(L4_W, 32'(desc.dst_l4_len)));
     mask.protocol = PROTO_W'(chn_prefix_mask(PROTO_W, 32'(desc.protocol_len)));
-    mask.family = FAMILY_W'(chn_prefix_mask(FAMILY_W, 32'(desc.family_len)));
-    mask.in_port = IN_PORT_W'(chn_prefix_mask(IN_PORT_W, 32'(desc.in_port_len)));
+    mask.family   = FAMILY_W'(chn_prefix_mask(FAMILY_W, 32'(desc.family_len)));
+    mask.in_port  = IN_PORT_W'(chn_prefix_mask(IN_PORT_W, 32'(desc.in_port_len)));
     return mask;
   endfunction
 
@@ -144,10 +144,10 @@ package chn_acl_pkg;
   localparam int unsigned NUM_GENS = 2;
 
   typedef struct packed {
-    chn_key_t                  key;  // masked value
-    logic [PRIO_W-1:0]         prio;
-    logic [RULE_W-1:0]         rule;
-    logic [NUM_GENS-1:0]       valid;  // valid[g]: visible to generation g
+    chn_key_t            key;    // masked value
+    logic [PRIO_W-1:0]   prio;
+    logic [RULE_W-1:0]   rule;
+    logic [NUM_GENS-1:0] valid;  // valid[g]: visible to generation g
   } chn_entry_t;
 
   localparam int unsigned ENTRY_W = $bits(chn_entry_t);
@@ -196,9 +196,9 @@ package chn_acl_pkg;
   // ---------------------------------------------------------------------------
   // A slot carries a header, an engine probe or nothing, never both.
   typedef struct packed {
-    logic     valid;  // header present
-    logic     probe;  // engine probe present
-    logic     gen;  // generation tag of the header
+    logic     valid;      // header present
+    logic     probe;      // engine probe present
+    logic     gen;        // generation tag of the header
     chn_exc_e exc_class;
   } chn_meta_t;
 
@@ -220,14 +220,14 @@ package chn_acl_pkg;
   } chn_winner_t;
 
   typedef struct packed {
-    logic [21:0]            reserved;  // [63:42] zero
-    chn_action_e            action;  // [41:40]
+    logic [21:0]            reserved;   // [63:42] zero
+    chn_action_e            action;     // [41:40]
     chn_exc_e               exc_class;  // [39:37]
-    logic                   gen;  // [36]
-    logic                   hit;  // [35]
-    logic [MATCH_SRC_W-1:0] source;  // [34:30]
-    logic [PRIO_W-1:0]      prio;  // [29:14]
-    logic [RULE_W-1:0]      rule;  // [13:0]
+    logic                   gen;        // [36]
+    logic                   hit;        // [35]
+    logic [MATCH_SRC_W-1:0] source;     // [34:30]
+    logic [PRIO_W-1:0]      prio;       // [29:14]
+    logic [RULE_W-1:0]      rule;       // [13:0]
   } chn_result_t;
 
   // ---------------------------------------------------------------------------
@@ -237,19 +237,19 @@ package chn_acl_pkg;
   // row in every table and way. Every table reads back the entry at
   // (readback_way, readback_slot) of the rows it reads.
   typedef struct packed {
-    logic                        row_mode;
-    logic [ROW_W-1:0]            row;
-    logic                        readback_way;
-    logic [1:0]                  readback_slot;
-    chn_desc_t                   desc;  // for the overflow exact match
-    chn_key_t                    key;
+    logic             row_mode;
+    logic [ROW_W-1:0] row;
+    logic             readback_way;
+    logic [1:0]       readback_slot;
+    chn_desc_t        desc;           // for the overflow exact match
+    chn_key_t         key;
   } chn_probe_t;
 
   typedef struct packed {
-    logic [NUM_WAYS-1:0][ROW_W-1:0]                         row;
+    logic [NUM_WAYS-1:0][ROW_W-1:0]                          row;
     logic [NUM_WAYS-1:0][SLOTS_PER_BUCKET-1:0][NUM_GENS-1:0] valid;
-    logic [NUM_WAYS-1:0][SLOTS_PER_BUCKET-1:0]              key_equal;
-    chn_entry_t                                             readback;
+    logic [NUM_WAYS-1:0][SLOTS_PER_BUCKET-1:0]               key_equal;
+    chn_entry_t                                              readback;
   } chn_probe_rsp_t;
 
   // ---------------------------------------------------------------------------
@@ -258,15 +258,15 @@ package chn_acl_pkg;
   // A sync write sets, in every table and way at row, the generation bit
   // named by valid_en of each slot to that table's sync bits.
   typedef struct packed {
-    logic                 en;
-    logic                 sync;
-    logic [TABLE_W-1:0]   table_id;
-    logic                 way;
-    logic [ROW_W-1:0]     row;
-    logic [1:0]           slot;
-    logic                 entry_en;  // key, priority and rule index
-    logic [NUM_GENS-1:0]  valid_en;  // generation bits written
-    chn_entry_t           entry;
+    logic                en;
+    logic                sync;
+    logic [TABLE_W-1:0]  table_id;
+    logic                way;
+    logic [ROW_W-1:0]    row;
+    logic [1:0]          slot;
+    logic                entry_en;  // key, priority and rule index
+    logic [NUM_GENS-1:0] valid_en;  // generation bits written
+    chn_entry_t          entry;
   } chn_tbl_wr_t;
 
   // A sync write copies, in every entry, the other generation bit into the
@@ -296,7 +296,7 @@ package chn_acl_pkg;
   localparam int unsigned TAG_W = 8;
 
   typedef struct packed {
-    logic [3:0]         opcode;  // chn_opcode_e, other values are refused
+    logic [3:0]         opcode;    // chn_opcode_e, other values are refused
     logic [TABLE_W-1:0] table_id;
     logic [TAG_W-1:0]   tag;
     chn_desc_t          desc;
@@ -316,25 +316,25 @@ package chn_acl_pkg;
 
   // status word bits [27:0]; bit 31 of the register read marks a valid pop
   typedef struct packed {
-    logic [TAG_W-1:0]   tag;  // [27:20]
+    logic [TAG_W-1:0]   tag;       // [27:20]
     logic [TABLE_W-1:0] table_id;  // [19:16]
-    logic [ROW_W-1:0]   row;  // [15:8] row, or overflow entry
-    logic [1:0]         slot;  // [7:6]
-    logic               way;  // [5]
+    logic [ROW_W-1:0]   row;       // [15:8] row, or overflow entry
+    logic [1:0]         slot;      // [7:6]
+    logic               way;       // [5]
     logic               overflow;  // [4]
-    chn_status_e        code;  // [3:0]
+    chn_status_e        code;      // [3:0]
   } chn_sts_t;
 
   typedef enum logic [3:0] {
-    ENG_INIT     = 4'd0,
-    ENG_IDLE     = 4'd1,
-    ENG_PROBE    = 4'd2,
-    ENG_KICK     = 4'd3,
-    ENG_MOVE     = 4'd4,
-    ENG_WRITE    = 4'd5,
-    ENG_DRAIN    = 4'd6,
-    ENG_SYNC     = 4'd7,
-    ENG_STATUS   = 4'd8
+    ENG_INIT   = 4'd0,
+    ENG_IDLE   = 4'd1,
+    ENG_PROBE  = 4'd2,
+    ENG_KICK   = 4'd3,
+    ENG_MOVE   = 4'd4,
+    ENG_WRITE  = 4'd5,
+    ENG_DRAIN  = 4'd6,
+    ENG_SYNC   = 4'd7,
+    ENG_STATUS = 4'd8
   } chn_eng_state_e;
 
   localparam int unsigned KICK_BOUND_W = 8;

@@ -52,63 +52,63 @@ module chn_acl_top
   // ---------------------------------------------------------------------------
   // INTERCONNECT
   // ---------------------------------------------------------------------------
-  logic                                       init_done;
-  logic               [     NUM_TABLES-1:0]   tbl_init_done;
+  logic                                                                init_done;
+  logic           [      NUM_TABLES-1:0]                               tbl_init_done;
 
   // admission to extractor
-  logic                                       adm_ext_valid_s1;
-  logic                                       adm_ext_gen_s1;
-  logic               [     HDR_DATA_W-1:0]   adm_ext_data_s1;
-  chn_hdr_user_t                              adm_ext_user_s1;
+  logic                                                                adm_ext_valid_s1;
+  logic                                                                adm_ext_gen_s1;
+  logic           [      HDR_DATA_W-1:0]                               adm_ext_data_s1;
+  chn_hdr_user_t                                                       adm_ext_user_s1;
 
   // extractor to mask and hash
-  chn_meta_t                                  ext_hash_meta_s13;
-  chn_key_t                                   ext_hash_key_s13;
+  chn_meta_t                                                           ext_hash_meta_s13;
+  chn_key_t                                                            ext_hash_key_s13;
 
   // mask and hash to overflow and tables
-  chn_meta_t                                  hash_ovf_meta_s14;
-  chn_key_t                                   hash_ovf_key_s14;
-  chn_desc_t                                  hash_ovf_desc_s14;
-  chn_meta_t                                  hash_tbl_meta_s16;
-  chn_key_t           [     NUM_TABLES-1:0]   hash_tbl_key_s16;
-  logic               [     NUM_TABLES-1:0][NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s16;
-  logic                                       hash_tbl_readback_way_s16;
-  logic               [                1:0]   hash_tbl_readback_slot_s16;
+  chn_meta_t                                                           hash_ovf_meta_s14;
+  chn_key_t                                                            hash_ovf_key_s14;
+  chn_desc_t                                                           hash_ovf_desc_s14;
+  chn_meta_t                                                           hash_tbl_meta_s16;
+  chn_key_t       [      NUM_TABLES-1:0]                               hash_tbl_key_s16;
+  logic           [      NUM_TABLES-1:0][     NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s16;
+  logic                                                                hash_tbl_readback_way_s16;
+  logic           [                 1:0]                               hash_tbl_readback_slot_s16;
 
   // tables and overflow to resolver and engine
-  chn_meta_t                                  meta_s20;
-  chn_hit_t           [     NUM_TABLES-1:0]   tbl_rsv_hit_s20;
-  chn_probe_rsp_t     [     NUM_TABLES-1:0]   tbl_eng_rsp_s20;
-  chn_hit_t                                   ovf_rsv_hit_s20;
-  logic               [OVERFLOW_ENTRIES-1:0]  ovf_eng_match_s20;
-  logic               [OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0] ovf_eng_valid;
+  chn_meta_t                                                           meta_s20;
+  chn_hit_t       [      NUM_TABLES-1:0]                               tbl_rsv_hit_s20;
+  chn_probe_rsp_t [      NUM_TABLES-1:0]                               tbl_eng_rsp_s20;
+  chn_hit_t                                                            ovf_rsv_hit_s20;
+  logic           [OVERFLOW_ENTRIES-1:0]                               ovf_eng_match_s20;
+  logic           [OVERFLOW_ENTRIES-1:0][     NUM_GENS-1:0]            ovf_eng_valid;
 
   // resolver to result
-  chn_meta_t                                  rsv_res_meta_s25;
-  chn_winner_t                                rsv_res_winner_s25;
-  logic                                       res_adm_credit_return;
+  chn_meta_t                                                           rsv_res_meta_s25;
+  chn_winner_t                                                         rsv_res_winner_s25;
+  logic                                                                res_adm_credit_return;
 
   // engine
-  logic                                       eng_gen;
-  logic                                       eng_adm_probe_waiting;
-  logic                                       eng_hash_probe_valid;
-  logic                                       hash_eng_probe_ready;
-  chn_probe_t                                 eng_hash_probe;
-  chn_desc_t          [     NUM_TABLES-1:0]   eng_tbl_desc;
-  chn_tbl_wr_t                                eng_tbl_wr;
-  logic               [     NUM_TABLES-1:0][SLOTS_PER_ROW-1:0] eng_tbl_sync_bits;
-  chn_ovf_wr_t                                eng_ovf_wr;
-  chn_eng_state_e                             eng_csr_state;
+  logic                                                                eng_gen;
+  logic                                                                eng_adm_probe_waiting;
+  logic                                                                eng_hash_probe_valid;
+  logic                                                                hash_eng_probe_ready;
+  chn_probe_t                                                          eng_hash_probe;
+  chn_desc_t      [      NUM_TABLES-1:0]                               eng_tbl_desc;
+  chn_tbl_wr_t                                                         eng_tbl_wr;
+  logic           [      NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            eng_tbl_sync_bits;
+  chn_ovf_wr_t                                                         eng_ovf_wr;
+  chn_eng_state_e                                                      eng_csr_state;
 
   // command and status
-  logic                                       csr_eng_cmd_valid;
-  logic                                       eng_csr_cmd_ready;
-  chn_cmd_t                                   csr_eng_cmd;
-  logic                                       eng_csr_sts_valid;
-  logic                                       csr_eng_sts_ready;
-  chn_sts_t                                   eng_csr_sts;
-  logic               [   KICK_BOUND_W-1:0]   csr_eng_kick_bound;
-  logic               [      2*NUM_EXC-1:0]   csr_res_exc_action;
+  logic                                                                csr_eng_cmd_valid;
+  logic                                                                eng_csr_cmd_ready;
+  chn_cmd_t                                                            csr_eng_cmd;
+  logic                                                                eng_csr_sts_valid;
+  logic                                                                csr_eng_sts_ready;
+  chn_sts_t                                                            eng_csr_sts;
+  logic           [    KICK_BOUND_W-1:0]                               csr_eng_kick_bound;
+  logic           [       2*NUM_EXC-1:0]                               csr_res_exc_action;
 
   assign init_done = &tbl_init_done;
 

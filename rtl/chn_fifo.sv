@@ -1,7 +1,7 @@
 // Synchronous FIFO with registered level, first word presented while not empty.
 module chn_fifo #(
-    parameter int unsigned WIDTH = 8,
-    parameter int unsigned DEPTH = 8,
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 8,
     localparam int unsigned LEVEL_W = $clog2(DEPTH + 1)
 ) (
     input  logic               clk,
@@ -17,15 +17,15 @@ module chn_fifo #(
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  logic [DEPTH-1:0][WIDTH-1:0] storage_q;
-  logic [PTR_W-1:0]            write_ptr_q;
-  logic [PTR_W-1:0]            read_ptr_q;
-  logic [LEVEL_W-1:0]          level_q;
-  logic                        push_taken;
-  logic                        pop_taken;
+  logic [  DEPTH-1:0][WIDTH-1:0] storage_q;
+  logic [  PTR_W-1:0]            write_ptr_q;
+  logic [  PTR_W-1:0]            read_ptr_q;
+  logic [LEVEL_W-1:0]            level_q;
+  logic                          push_taken;
+  logic                          pop_taken;
 
   assign push_taken = push && !full;
-  assign pop_taken = pop && !empty;
+  assign pop_taken  = pop && !empty;
 
   // POINTERS AND LEVEL
   always_ff @(posedge clk or negedge rst_n) begin

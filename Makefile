@@ -28,6 +28,9 @@ all: lint elab test
 lint:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) -f $(SIM_F) --top-module chn_acl_top
 	slang -f $(RTL_F) rtl/sim_models/fakeregfile_128x64.sv --top chn_acl_top
+	for file in $(shell cat $(RTL_F)) rtl/sim_models/*.sv; do \
+	  verible-verilog-format --verify $$file || exit 1; \
+	done
 
 # ELABORATION
 elab:

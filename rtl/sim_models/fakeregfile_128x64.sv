@@ -21,11 +21,7 @@ module fakeregfile_128x64 (
   // WRITE PORT
   always_ff @(posedge wclk) begin
     if (wen_in) begin
-      for (int unsigned bit_index = 0; bit_index < BITS; bit_index++) begin
-        if (wmask_in[bit_index]) begin
-          storage[waddr_in][bit_index] <= wdata_in[bit_index];
-        end
-      end
+      storage[waddr_in] <= (storage[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
 

@@ -1,0 +1,397 @@
+#!/usr/bin/env python3.11
+"""Draw one-line RTL mutants with shuf and append them to the mutant table.
+
+Candidate lines are the statement lines of the RTL units (every .sv file of
+rtl/chn_acl.f except the packages and the top) on which one of OPERATORS
+changes the code. Declarations, port lists, loop and generate headers,
+elaboration checks and comments are never candidates.
+
+A candidate is control when the signal it assigns, or for an if or case line
+its condition, has a name part in CONTROL_WORDS (valid, ready, credit, pointer,
+counter, level, FSM step, enable, full, empty, push, pop, load, accept, busy,
+done, init and the like). A continuation line is classed by the statement it
+continues, and every statement inside a case on a control signal (the engine
+FSM) is control. Every other candidate is datapath.
+
+The control and datapath pools are listed in file and line order and each is
+drawn with shuf, whose --random-source is a byte stream made from the draw
+seed, so a draw is reproducible. Each drawn line gets the first operator of
+OPERATORS that changes it. Rows are only ever appended; a later draw skips
+the lines already in the table.
+"""
+
+import argparse
+import hashlib
+import os
+import re
+import subprocess
+import sys
+import tempfile
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FILELIST = os.path.join(ROOT, "rtl", "chn_acl.f")
+EXCLUDED = {"rtl/chn_acl_top.sv", "rtl/chn_h3_pkg.sv"}
+PER_CLASS = 15
+
+COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "waiver"]
+
+HEADER = [
+    "# Mutant table. Every row is a deliberate test bug: a one-line fault that is",
+    "# applied only to a copy of the RTL by scripts/mutants_run.py, never to the",
+    "# product. Rows are drawn by scripts/mutants_draw.py and only appended. A row",
+    "# leaves the table only when it does not build or its line is gone.",
+    "# Columns (tab separated): " + " ".join(COLUMNS),
+    "# waiver is empty or the reason a survivor is accepted (two at most).",
+]
+
+CONTROL_WORDS = {
+    "valid", "ready", "credit", "ptr", "pointer", "count", "level", "step", "en",
+    "enable", "full", "empty", "push", "pop", "busy", "done", "accept", "load",
+    "take", "issue", "flight", "bubble", "init", "clear", "irq", "rst", "flip", "occ",
+    "occupancy", "waiting",
+}
+
+EXTRACTOR_UNITS = {"chn_ext_ip_header", "chn_ext_walk_step", "chn_key_extract"}
+
+# default top-level test per unit, then line keywords that point elsewhere
+UNIT_TESTS = {
+    "chn_reset_sync": "random_lookup",
+    "chn_pipe_delay": "random_lookup",
+    "chn_fifo": "latency",
+    "chn_admission": "latency",
+    "chn_mask_hash": "random_lookup",
+    "chn_ram_1r1w": "random_lookup",
+    "chn_tuple_table": "random_lookup",
+    "chn_overflow": "random_lookup",
+    "chn_resolver": "random_lookup",
+    "chn_result": "latency",
+    "chn_eng_kick_path": "random_lookup",
+    "chn_update_engine": "random_lookup",
+    "chn_csr": "random_lookup",
+}
+KEYWORD_TESTS = [
+    (r"irq", "irq_status_level"),
+    (r"cmd_full|cmd_push|cmd_pop|SLVERR|write_resp|sts_full|sts_push", "cmd_fifo_full"),
+    (r"bubble|probe_waiting|drain|sync|gen_flip|gen_q|STEP_SYNC|STEP_DRAIN", "commit_midflight"),
+    (r"credit|m_res_tready|output_free|queue_", "latency"),
+]
+
+SKIP_START = re.compile(
+    r"^\s*(module|endmodule|import|localparam|parameter|typedef|input|output|inout|"
+    r"logic|genvar|function|endfunction|return|for|begin|end\b|endcase|default:\s*;|"
+    r"always|initial|/\*|\$error)")
+DECLARATION = re.compile(r"^\s*[a-z]\w*_(t|e)\s+(\[|\w)|^\s*(row_t|word_t)\s")
+ASSIGNMENT = re.compile(r"^\s*(assign\s+)?([\w\.\[\]\+\-\*:' ]+?)\s*(<=|=|\|=|\^=)\s")
+IF_LINE = re.compile(r"^\s*(end\s+else\s+|else\s+)?if\s*\(")
+CASE_LINE = re.compile(r"^\s*(unique\s+|priority\s+)?case\s*\(")
+LABEL_LINE = re.compile(r"^\s*[\w'(), ]+:\s+(\w[\w\.\[\]]*)\s*=")
+TERMINATORS = (";", "begin", "end", "else", "endcase", ":")
+
+
+# ---------------------------------------------------------------------------
+# OPERATORS
+# ---------------------------------------------------------------------------
+def op_if_invert(code):
+    match = IF_LINE.match(code)
+    if not match:
+        return None
+    start = code.index("(", match.start())
+    depth = 0
+    for position in range(start, len(code)):
+        if code[position] == "(":
+            depth += 1
+        elif code[position] == ")":
+            depth -= 1
+            if depth == 0:
+                condition = code[start + 1:position]
+                return code[:start] + "(!(" + condition + "))" + code[position + 1:]
+    return None
+
+
+def replace_first(pattern, replacement):
+    def operator(code):
+        new = re.sub(pattern, replacement, code, count=1)
+        return new if new != code else None
+    return operator
+
+
+def op_const_flip(code):
+    match = re.search(r"1'b[01]", code)
+    if not match:
+        return None
+    flipped = "1'b0" if match.group(0) == "1'b1" else "1'b1"
+    return code[:match.start()] + flipped + code[match.end():]
+
+
+def op_ternary_swap(code):
+    if code.count("?") != 1 or code.count(" : ") != 1 or not code.rstrip().endswith(";"):
+        return None
+    question = code.index(" ? ")
+    colon = code.index(" : ", question)
+    end = code.rstrip().rindex(";")
+    then_arm = code[question + 3:colon]
+    else_arm = code[colon + 3:end]
+    if then_arm.count("(") != then_arm.count(")") or else_arm.count("(") != else_arm.count(")"):
+        return None
+    return code[:question + 3] + else_arm + " : " + then_arm + code[end:]
+
+
+OPERATORS = [
+    ("if_invert", op_if_invert),
+    ("eq_to_ne", replace_first(r" == ", " != ")),
+    ("ne_to_eq", replace_first(r" != ", " == ")),
+    ("lt_to_le", replace_first(r" < ", " <= ")),
+    ("gt_to_ge", replace_first(r" > ", " >= ")),
+    ("ge_to_gt", replace_first(r" >= ", " > ")),
+    ("and_to_or", replace_first(r" && ", " || ")),
+    ("or_to_and", replace_first(r" \|\| ", " && ")),
+    ("inc_to_dec", replace_first(r" \+ 1'b1", " - 1'b1")),
+    ("const_flip", op_const_flip),
+    ("plus_to_minus", replace_first(r" \+ ", " - ")),
+    ("minus_to_plus", replace_first(r" - ", " + ")),
+    ("index_offset_drop", replace_first(r"\[(\w+)\s*[-+]\s*1\]", r"[\1]")),
+    ("ternary_swap", op_ternary_swap),
+    ("not_drop", replace_first(r"!(?!=)(?=[\w(])", "")),
+    ("bitand_to_or", replace_first(r" & ", " | ")),
+    ("bitor_to_and", replace_first(r" \| ", " & ")),
+    ("invert_drop", replace_first(r"~(?=[\w(])", "")),
+]
+
+
+def mutate(line):
+    """First operator that changes the code part of the line, with the new line."""
+    code, comment = split_comment(line)
+    for name, operator in OPERATORS:
+        new_code = operator(code)
+        if new_code is not None and new_code != code:
+            return name, new_code + comment
+    return None, None
+
+
+# ---------------------------------------------------------------------------
+# CANDIDATES
+# ---------------------------------------------------------------------------
+def split_comment(line):
+    position = line.find("//")
+    if position < 0:
+        return line, ""
+    return line[:position].rstrip(), line[len(line[:position].rstrip()):]
+
+
+def is_control(context):
+    parts = re.split(r"[^A-Za-z0-9]+", context.lower())
+    return any(part in CONTROL_WORDS or part.endswith(("valid", "ready")) for part in parts)
+
+
+def statements(lines):
+    """Group the body lines of a module into statements: (first line number, lines)."""
+    groups = []
+    current = []
+    in_header = False
+    for number, line in enumerate(lines, start=1):
+        code = split_comment(line)[0].strip()
+        if code.startswith("module "):
+            in_header = True
+        if in_header:
+            in_header = not code.startswith(");")
+            continue
+        if not code or code.startswith(("/*", "*")):
+            continue
+        current.append((number, line))
+        if code.endswith(TERMINATORS) or CASE_LINE.match(code) or re.search(r"begin\s*:\s*\w+$", code):
+            groups.append(current)
+            current = []
+    if current:
+        groups.append(current)
+    return groups
+
+
+def statement_context(group):
+    """What a statement is classed by, or None when it is no candidate statement."""
+    first = split_comment(group[0][1])[0]
+    text = " ".join(split_comment(line)[0].strip() for _, line in group)
+    if re.search(r"begin\s*:\s*g_", text) or "$error" in text:
+        return None
+    if IF_LINE.match(first) or CASE_LINE.match(first):
+        return text[text.index("("):]
+    if SKIP_START.match(first) or DECLARATION.match(first):
+        return None
+    match = LABEL_LINE.match(first)
+    if match:
+        return match.group(1)
+    match = ASSIGNMENT.match(first)
+    if match:
+        return match.group(2)
+    return None
+
+
+def candidates(path):
+    rows = []
+    with open(os.path.join(ROOT, path)) as handle:
+        lines = handle.read().split("\n")
+    control_cases = []  # one entry per open case statement
+    for group in statements(lines):
+        first = split_comment(group[0][1])[0].strip()
+        if first.startswith("endcase") and control_cases:
+            control_cases.pop()
+        context = statement_context(group)
+        if CASE_LINE.match(first):
+            control_cases.append(is_control(context))
+            continue
+        if context is None:
+            continue
+        control = is_control(context) or any(control_cases)
+        for number, line in group:
+            operator, new = mutate(line)
+            if operator is None:
+                continue
+            rows.append({
+                "file": path,
+                "line": number,
+                "class": "control" if control else "datapath",
+                "operator": operator,
+                "old": line,
+                "new": new,
+            })
+    return rows
+
+
+def unit_files():
+    files = []
+    with open(FILELIST) as handle:
+        for entry in handle:
+            entry = entry.strip()
+            if not entry.endswith(".sv") or entry in EXCLUDED or entry.endswith("_pkg.sv"):
+                continue
+            files.append(entry)
+    return files
+
+
+def test_for(unit, line):
+    if unit in EXTRACTOR_UNITS:
+        return "ext_tb"
+    for pattern, test in KEYWORD_TESTS:
+        if re.search(pattern, split_comment(line)[0]):
+            return test
+    return UNIT_TESTS.get(unit, "random_lookup")
+
+
+# ---------------------------------------------------------------------------
+# TABLE
+# ---------------------------------------------------------------------------
+def read_table():
+    rows = []
+    comments = []
+    if not os.path.exists(TABLE):
+        return rows, comments
+    with open(TABLE) as handle:
+        for line in handle.read().split("\n"):
+            if not line:
+                continue
+            if line.startswith("#"):
+                comments.append(line)
+                continue
+            fields = line.split("\t")
+            if fields[0] == "id":
+                continue
+            rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+    return rows, comments
+
+
+def random_source(seed, path, size=1 << 20):
+    with open(path, "wb") as handle:
+        counter = 0
+        written = 0
+        while written < size:
+            block = hashlib.sha256(f"{seed}:{counter}".encode()).digest()
+            handle.write(block)
+            written += len(block)
+            counter += 1
+
+
+def shuf(items, count, source):
+    with tempfile.NamedTemporaryFile("w", suffix=".txt", delete=False) as handle:
+        handle.write("\n".join(items) + "\n")
+        listing = handle.name
+    try:
+        result = subprocess.run(
+            ["shuf", "-n", str(count), f"--random-source={source}", listing],
+            check=True, capture_output=True, text=True)
+    finally:
+        os.unlink(listing)
+    return [item for item in result.stdout.split("\n") if item]
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
+    parser.add_argument("--draw", default="draw1", help="draw name, also the seed")
+    parser.add_argument("--control", type=int, default=PER_CLASS, help="control lines to draw")
+    parser.add_argument("--datapath", type=int, default=PER_CLASS, help="datapath lines to draw")
+    parser.add_argument("--list", action="store_true", help="print the candidate pools only")
+    args = parser.parse_args()
+
+    existing, comments = read_table()
+    if any(line.startswith(f"# draw {args.draw} ") for line in comments):
+        sys.exit(f"mutants_draw: draw {args.draw} is already in the table")
+    taken = {(row["file"], row["line"]) for row in existing}
+
+    pools = {"control": [], "datapath": []}
+    by_key = {}
+    for path in unit_files():
+        for row in candidates(path):
+            key = f"{row['file']}:{row['line']}"
+            by_key[key] = row
+            if (row["file"], str(row["line"])) not in taken:
+                pools[row["class"]].append(key)
+
+    if args.list:
+        for kind, keys in pools.items():
+            for key in keys:
+                row = by_key[key]
+                print(f"{kind}\t{key}\t{row['operator']}\t{row['old'].strip()}")
+        return
+
+    seed = f"chenango-acl mutants {args.draw}"
+    with tempfile.NamedTemporaryFile(suffix=".bin", delete=False) as handle:
+        source = handle.name
+    random_source(seed, source)
+    try:
+        counts = {"control": args.control, "datapath": args.datapath}
+        drawn = {kind: shuf(keys, counts[kind], source) if counts[kind] else []
+                 for kind, keys in pools.items()}
+    finally:
+        os.unlink(source)
+
+    next_id = 1 + max([int(row["id"][1:]) for row in existing] or [0])
+    new_rows = []
+    for kind in ("control", "datapath"):
+        for key in sorted(drawn[kind], key=lambda k: (k.split(":")[0], int(k.split(":")[1]))):
+            row = by_key[key]
+            unit = os.path.splitext(os.path.basename(row["file"]))[0]
+            new_rows.append([
+                f"M{next_id:02d}", row["file"], str(row["line"]), unit, kind, row["operator"],
+                row["old"], row["new"], test_for(unit, row["old"]), "",
+            ])
+            next_id += 1
+
+    for row in new_rows:
+        if any("\t" in field for field in row):
+            sys.exit(f"mutants_draw: tab in {row[1]}:{row[2]}")
+
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    fresh = not os.path.exists(TABLE)
+    with open(TABLE, "a") as handle:
+        if fresh:
+            handle.write("\n".join(HEADER) + "\n")
+            handle.write("\t".join(COLUMNS) + "\n")
+        handle.write(f"# draw {args.draw} seed '{seed}': {len(drawn['control'])} of "
+                     f"{len(pools['control'])} control and {len(drawn['datapath'])} of "
+                     f"{len(pools['datapath'])} datapath candidates\n")
+        for row in new_rows:
+            handle.write("\t".join(row) + "\n")
+    print(f"mutants_draw: {len(new_rows)} rows appended to {os.path.relpath(TABLE, ROOT)}")
+
+
+if __name__ == "__main__":
+    main()

@@ -124,18 +124,27 @@ def verdict(test, returncode, output):
     return True, passed.group(0)
 
 
-def line_check(row, root=ROOT):
-    """None when the row's line still holds its old text, else why not."""
+def locate(row, root=ROOT):
+    """(line index, None) for the row's old text, or (None, why not).
+
+    Edits above a drawn line move it, so a line whose text has moved within its
+    file is still the drawn line; the copy nearest the drawn number is taken.
+    """
     path = os.path.join(root, row["file"])
     if not os.path.exists(path):
-        return "file gone"
+        return None, "file gone"
     with open(path) as handle:
         lines = handle.read().split("\n")
     number = int(row["line"])
-    if number <= len(lines) and lines[number - 1] == row["old"]:
-        return None
-    moved = [str(index + 1) for index, line in enumerate(lines) if line == row["old"]]
-    return "line gone" + (f" (same text now at line {', '.join(moved)})" if moved else "")
+    matches = [index for index, line in enumerate(lines) if line == row["old"]]
+    if not matches:
+        return None, "line gone"
+    return min(matches, key=lambda index: abs(index + 1 - number)), None
+
+
+def line_check(row, root=ROOT):
+    """None when the row's old text is still in its file, else why not."""
+    return locate(row, root)[1]
 
 
 def prepare(work, row=None):
@@ -146,13 +155,13 @@ def prepare(work, row=None):
         shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder))
     if row is None:
         return None
-    problem = line_check(row, work)
+    index, problem = locate(row, work)
     if problem:
         return problem
     path = os.path.join(work, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
-    lines[int(row["line"]) - 1] = row["new"]
+    lines[index] = row["new"]
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
     return None

@@ -363,7 +363,9 @@ def main():
     finally:
         os.unlink(source)
 
-    next_id = 1 + max([int(row["id"][1:]) for row in existing] or [0])
+    # ids of rows that left the table are never given out again
+    used = [int(number) for number in re.findall(r"\bM(\d+)\b", open(TABLE).read())]
+    next_id = 1 + max(used or [0])
     new_rows = []
     for kind in ("control", "datapath"):
         for key in sorted(drawn[kind], key=lambda k: (k.split(":")[0], int(k.split(":")[1]))):

@@ -1,0 +1,144 @@
+class chn_tb_env;
+  virtual chn_tb_if vif;
+  string test_name = "none";
+  int unsigned num_tables;
+  int unsigned rows_per_way;
+  int unsigned overflow_entries;
+
+  chn_tb_epochs epochs;
+  chn_tb_ref_model model;
+  chn_tb_source source;
+  chn_tb_sink sink;
+  chn_tb_cpu cpu;
+  chn_tb_scoreboard scoreboard;
+  chn_tb_stimulus stimulus;
+
+  function new(virtual chn_tb_if vif, int unsigned num_tables, int unsigned rows_per_way,
+               int unsigned overflow_entries);
+    this.vif = vif;
+    this.num_tables = num_tables;
+    this.rows_per_way = rows_per_way;
+    this.overflow_entries = overflow_entries;
+    epochs = new();
+    model = new(num_tables, rows_per_way, overflow_entries);
+    source = new(vif, epochs, model);
+    sink = new(vif);
+    cpu = new(vif, model, epochs);
+    scoreboard = new(vif, model, source.accepted_box, sink.result_box);
+    stimulus = new();
+  endfunction
+
+  // RESET
+  // Reset is applied after a few clocks so that every asynchronous reset net falls from its
+  // random start value. Assertions stay off until then.
+  task reset();
+    $assertoff;
+    vif.rst_n = 1'b1;
+    vif.s_hdr_tvalid = 1'b0;
+    vif.s_hdr_tdata = '0;
+    vif.s_hdr_tuser = '0;
+    vif.m_res_tready = 1'b0;
+    cpu.drive_idle();
+    repeat (4) @(posedge vif.clk);
+    @(negedge vif.clk);
+    vif.rst_n = 1'b0;
+    #1;
+    $asserton;
+    repeat (8) @(posedge vif.clk);
+    @(negedge vif.clk);
+    vif.rst_n = 1'b1;
+    chn_tb_report::progress();
+  endtask
+
+  task start();
+    fork
+      source.run();
+      sink.run();
+      scoreboard.run();
+      watchdog();
+    join_none
+  endtask
+
+  task watchdog();
+    forever begin
+      @(posedge vif.clk);
+      chn_tb_report::now = vif.cycle;
+      if (vif.cycle - chn_tb_report::last_progress > 64'(WATCHDOG_CYCLES)) begin
+        chn_tb_report::error($sformatf("hang: no progress for %0d cycles (headers %0d/%0d accepted, results %0d, commands %0d outstanding)",
+                                       WATCHDOG_CYCLES, source.accepted, source.queued,
+                                       sink.taken, cpu.outstanding.size()));
+        finish();
+      end
+    end
+  endtask
+
+  task wait_cycles(int unsigned count);
+    repeat (count) @(posedge vif.clk);
+  endtask
+
+  task wait_source_idle();
+    while (!source.idle()) begin
+      @(posedge vif.clk);
+    end
+  endtask
+
+  // Waits until every header has its result checked and no command is outstanding.
+  task drain();
+    wait_source_idle();
+    cpu.sync();
+    while (scoreboard.checked < source.accepted) begin
+      @(posedge vif.clk);
+    end
+  endtask
+
+  // Final check that no result came without a header.
+  task quiesce();
+    int unsigned stall_permille = sink.stall_permille;
+    int unsigned long_stall_ppm = sink.long_stall_ppm;
+    drain();
+    sink.stall_permille = 0;
+    sink.long_stall_ppm = 0;
+    wait_cycles(200);
+    if (sink.taken != source.accepted) begin
+      chn_tb_report::error($sformatf("%0d results for %0d accepted headers", sink.taken,
+                                     source.accepted));
+    end
+    sink.stall_permille = stall_permille;
+    sink.long_stall_ppm = long_stall_ppm;
+  endtask
+
+  function void summary();
+    $display("summary: headers %0d accepted, %0d results checked, %0d hits, %0d exceptions, max latency %0d",
+             source.accepted, scoreboard.checked, scoreboard.hits, scoreboard.exceptions,
+             scoreboard.max_latency);
+    $display("summary: %0d commands, statuses OK %0d SPILLED %0d DUPLICATE %0d ABSENT %0d FULL %0d INVALID %0d, commits %0d",
+             cpu.pushed, model.code_count[ST_OK[2:0]], model.code_count[ST_SPILLED[2:0]],
+             model.code_count[ST_DUPLICATE[2:0]], model.code_count[ST_ABSENT[2:0]],
+             model.code_count[ST_FULL[2:0]], model.code_count[ST_INVALID[2:0]], epochs.done);
+    if (scoreboard.over_spec_bound != 0) begin
+      $display("note: %0d headers with the sink ready exceeded the specification's bound of %0d cycles",
+               scoreboard.over_spec_bound, SPEC_LATENCY_BOUND);
+    end
+  endfunction
+
+  function string first_line(string text);
+    for (int index = 0; index < text.len(); index++) begin
+      if (text[index] == "\n") begin
+        return text.substr(0, index - 1);
+      end
+    end
+    return text;
+  endfunction
+
+  function void finish();
+    summary();
+    if (chn_tb_report::errors == 0) begin
+      $display("TEST %s: PASS", test_name);
+      $finish;
+    end else begin
+      $display("TEST %s: FAIL (%0d errors, first: %s)", test_name, chn_tb_report::errors,
+               first_line(chn_tb_report::first_reason));
+      $fatal(1, "test failed");
+    end
+  endfunction
+endclass

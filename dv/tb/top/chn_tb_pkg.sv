@@ -1,0 +1,13 @@
+package chn_tb_pkg;
+  import chn_tb_defs_pkg::*;
+
+  `include "chn_tb_items.svh"
+  `include "chn_tb_ref_model.svh"
+  `include "chn_tb_stream.svh"
+  `include "chn_tb_cpu.svh"
+  `include "chn_tb_scoreboard.svh"
+  `include "chn_tb_stimulus.svh"
+  `include "chn_tb_env.svh"
+  `include "chn_tb_tests.svh"
+
+endpackage

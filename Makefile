@@ -17,10 +17,19 @@ EXT_TB := dv/tb/ext/chn_ext_cases_pkg.sv dv/tb/ext/chn_ext_tb_pkg.sv \
 ENG_RTL := rtl/chn_acl_pkg.sv $(wildcard rtl/chn_eng_*.sv) rtl/chn_update_engine.sv
 ENG_TB := dv/tb/eng/chn_eng_tb_if.sv dv/tb/eng/chn_eng_model_pkg.sv dv/tb/eng/chn_eng_tb_pkg.sv \
 	dv/tb/eng/chn_eng_tests_pkg.sv dv/tb/eng/chn_eng_tb.sv
+TOP_TB := dv/tb/top/chn_tb_defs_pkg.sv dv/tb/top/chn_tb_if.sv dv/tb/top/chn_tb_pkg.sv \
+	dv/tb/top/chn_tb_top.sv
+TOP_DEPS := $(shell cat $(RTL_F)) rtl/sim_models/fakeregfile_128x64.sv $(wildcard dv/checkers/*.sv) \
+	$(MODEL_SRC) $(TOP_TB) $(wildcard dv/tb/top/*.svh)
+# top-level tests as name:seed
+TOP_TESTS ?= six_rule:1 six_rule:2 random_lookup:1 random_lookup:2 random_lookup:3 \
+	random_lookup:4 random_lookup:5 commit_midflight:1 commit_midflight:2 commit_midflight:3 \
+	latency:1 latency:2 throughput:1 mapped_v4:1 ovf_not_duplicate:1 irq_status_level:1 \
+	cmd_fifo_full:1
 # engine testbench sizes: tables/rows/overflow entries
 ENG_SIZES ?= 4/32/16 16/128/64
 
-.PHONY: all lint elab test test-ext test-eng test-model model clean
+.PHONY: all lint elab test test-ext test-eng test-top test-model model clean
 
 all: lint elab test
 
@@ -50,6 +59,20 @@ $(BUILD)/eng_tb_%/Vchn_eng_tb: $(ENG_RTL) $(ENG_TB) dv/checkers/chn_update_engin
 	  -GOVERFLOW_ENTRIES=$(word 3,$(subst _, ,$*)) \
 	  --Mdir $(@D) $^
 
+$(BUILD)/top_tb/Vchn_tb_top: $(TOP_DEPS)
+	$(VERILATOR) $(VFLAGS) --timescale 1ns/1ps --top-module chn_tb_top -Idv/tb/top \
+	  --Mdir $(@D) -f $(RTL_F) -f $(SIM_F) $(wildcard dv/checkers/*.sv) $(MODEL_SRC) $(TOP_TB)
+
+test-top: $(BUILD)/top_tb/Vchn_tb_top
+	for run in $(TOP_TESTS); do \
+	  name=$${run%%:*}; seed=$${run##*:}; \
+	  $< +TEST=$$name +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+	    > $(BUILD)/top_tb/$$name.$$seed.log 2>&1; status=$$?; \
+	  grep -q "^TEST $$name: PASS" $(BUILD)/top_tb/$$name.$$seed.log || status=1; \
+	  grep -h "^TEST \|^throughput:\|^latency:" $(BUILD)/top_tb/$$name.$$seed.log; \
+	  if [ $$status -ne 0 ]; then echo "top test $$name seed $$seed failed"; exit 1; fi; \
+	done
+
 test-model: $(BUILD)/model_check/Vchn_ref_parse_check
 	$<
 
@@ -63,7 +86,7 @@ test-eng: $(ENG_BINS)
 	  $$bin +TEST=all +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
 	done; done
 
-test: test-model test-ext test-eng
+test: test-model test-ext test-eng test-top
 
 # UPDATE PROTOCOL MODELS (rumur, outside CI)
 MODEL_THREADS ?= 4

@@ -25,11 +25,11 @@ TOP_DEPS := $(shell cat $(RTL_F)) rtl/sim_models/fakeregfile_128x64.sv $(wildcar
 TOP_TESTS ?= six_rule:1 six_rule:2 random_lookup:1 random_lookup:2 random_lookup:3 \
 	random_lookup:4 random_lookup:5 commit_midflight:1 commit_midflight:2 commit_midflight:3 \
 	latency:1 latency:2 throughput:1 mapped_v4:1 ovf_not_duplicate:1 irq_status_level:1 \
-	cmd_fifo_full:1
+	cmd_fifo_full:1 csr_readback:1 set_tuple_reuse:1
 # engine testbench sizes: tables/rows/overflow entries
 ENG_SIZES ?= 4/32/16 16/128/64
 
-.PHONY: all lint elab test test-ext test-eng test-top test-model model clean
+.PHONY: all lint elab test test-ext test-eng test-top test-model mutants model clean
 
 all: lint elab test
 
@@ -87,6 +87,10 @@ test-eng: $(ENG_BINS)
 	done; done
 
 test: test-model test-ext test-eng test-top
+
+# MUTANTS (deliberate test bugs, each applied to a copy of the RTL)
+mutants:
+	python3 scripts/mutants_run.py --build $(BUILD)/mutants -j $(JOBS)
 
 # UPDATE PROTOCOL MODELS (rumur, outside CI)
 MODEL_THREADS ?= 4

@@ -26,6 +26,8 @@ class chn_tb_test;
       "ovf_not_duplicate": ovf_not_duplicate();
       "irq_status_level": irq_status_level();
       "cmd_fifo_full": cmd_fifo_full();
+      "csr_readback": csr_readback();
+      "set_tuple_reuse": set_tuple_reuse();
       default: chn_tb_report::error({"unknown test ", name});
     endcase
     env.finish();
@@ -435,6 +437,96 @@ class chn_tb_test;
                                      cycles));
     end
     env.quiesce();
+  endtask
+
+  // STAGING AND DESCRIPTOR READ-BACK
+  function logic [CSR_DATA_W-1:0] staging_mask(int unsigned index);
+    case (index)
+      CMD_KEY_WORDS - 1: return 32'h000F_FFFF;
+      CMD_KEY_WORDS + 1: return 32'h0000_000F;
+      CMD_KEY_WORDS + 2: return 32'h3FFF_FFFF;
+      CMD_KEY_WORDS + 3: return 32'h00FF_0F0F;
+      default: return '1;
+    endcase
+  endfunction
+
+  task automatic csr_readback();
+    logic [CSR_DATA_W-1:0] written[STAGE_WORDS];
+    desc_t desc;
+    chn_tb_cmd cmd;
+
+    cpu.wait_init();
+    for (int unsigned index = 0; index < STAGE_WORDS; index++) begin
+      written[index] = $urandom();
+      cpu.write_reg(REG_CMD_KEY0 + 12'(4 * index), written[index]);
+    end
+    cpu.forget_staging();
+    for (int unsigned index = 0; index < STAGE_WORDS; index++) begin
+      expect_reg(REG_CMD_KEY0 + 12'(4 * index), '1, written[index] & staging_mask(index),
+                 $sformatf("staging word %0d", index));
+    end
+
+    // Every table gets its own descriptor
+    for (int unsigned table_num = 0; table_num < env.num_tables; table_num++) begin
+      desc = make_desc($urandom_range(0, 128), $urandom_range(0, 128), $urandom_range(0, 16),
+                       $urandom_range(0, 16), $urandom_range(0, 8), $urandom_range(0, 2),
+                       $urandom_range(0, 10));
+      cmd = command(OP_SET_TUPLE, table_num, '0, desc);
+      cpu.push(cmd);
+      cpu.sync();
+      expect_code(cmd, ST_OK);
+    end
+    for (int unsigned table_num = 0; table_num < MAX_TABLES; table_num++) begin
+      desc = (table_num < env.num_tables) ? model.table_desc[table_num] : '0;
+      expect_reg(REG_TABLE_DESC + 12'(8 * table_num), '1, desc[31:0],
+                 $sformatf("TABLE_DESC %0d low word", table_num));
+      expect_reg(REG_TABLE_DESC + 12'(8 * table_num + 4), '1, {28'h0, desc[DESC_W-1:32]},
+                 $sformatf("TABLE_DESC %0d high word", table_num));
+    end
+  endtask
+
+  // SET TUPLE AFTER DELETES
+  // A rule deleted before any commit leaves the table empty at once; a committed
+  // rule keeps it non-empty until the commit that follows its delete.
+  task automatic set_tuple_reuse();
+    key_t key = ipv4_key(32'h0A01_0203);
+    chn_tb_cmd cmd;
+
+    cpu.wait_init();
+    push(OP_SET_TUPLE, 1, '0, make_desc(16, 0));
+    push(OP_TABLE_INSERT, 1, key, '0, 5, 100);
+    push(OP_TABLE_DELETE, 1, key);
+    cmd = command(OP_SET_TUPLE, 1, '0, make_desc(8, 0));
+    cpu.push(cmd);
+    cpu.sync();
+    expect_code(cmd, ST_OK);
+
+    push(OP_TABLE_INSERT, 1, key, '0, 5, 101);
+    commit();
+    push(OP_TABLE_DELETE, 1, key);
+    cmd = command(OP_SET_TUPLE, 1, '0, make_desc(24, 0));
+    cpu.push(cmd);
+    cpu.sync();
+    expect_code(cmd, ST_INVALID);
+    commit();
+    cmd = command(OP_SET_TUPLE, 1, '0, make_desc(24, 0));
+    cpu.push(cmd);
+    cpu.sync();
+    expect_code(cmd, ST_OK);
+
+    // A second table takes inserts while the first is refilled
+    push(OP_SET_TUPLE, 2, '0, make_desc(16, 0));
+    push(OP_TABLE_INSERT, 2, key, '0, 6, 102);
+    push(OP_TABLE_INSERT, 1, key, '0, 7, 103);
+    push(OP_TABLE_DELETE, 1, key);
+    cmd = command(OP_SET_TUPLE, 1, '0, make_desc(32, 0));
+    cpu.push(cmd);
+    cpu.sync();
+    expect_code(cmd, ST_OK);
+    cmd = command(OP_SET_TUPLE, 2, '0, make_desc(32, 0));
+    cpu.push(cmd);
+    cpu.sync();
+    expect_code(cmd, ST_INVALID);
   endtask
 
   // MAPPED IPV4

@@ -214,8 +214,10 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the mutant builds")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
-    if os.path.commonpath([args.build, ROOT]) == ROOT:
-        sys.exit("mutants_run: the build folder must lie outside the repository")
+    for folder in ("rtl", "dv"):
+        source = os.path.join(ROOT, folder)
+        if os.path.commonpath([args.build, source]) == source:
+            sys.exit(f"mutants_run: the build folder must lie outside {folder}/")
 
     table = read_table(args.table)
     waived = [row for row in table if row["waiver"].strip()]

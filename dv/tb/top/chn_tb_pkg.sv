@@ -9,5 +9,6 @@ package chn_tb_pkg;
   `include "chn_tb_stimulus.svh"
   `include "chn_tb_env.svh"
   `include "chn_tb_tests.svh"
+  `include "chn_tb_tests_update.svh"
 
 endpackage

@@ -21,11 +21,14 @@ TOP_TB := dv/tb/top/chn_tb_defs_pkg.sv dv/tb/top/chn_tb_if.sv dv/tb/top/chn_tb_p
 	dv/tb/top/chn_tb_top.sv
 TOP_DEPS := $(shell cat $(RTL_F)) rtl/sim_models/fakeregfile_128x64.sv $(wildcard dv/checkers/*.sv) \
 	$(MODEL_SRC) $(TOP_TB) $(wildcard dv/tb/top/*.svh)
-# top-level tests as name:seed
-TOP_TESTS ?= six_rule:1 six_rule:2 random_lookup:1 random_lookup:2 random_lookup:3 \
-	random_lookup:4 random_lookup:5 commit_midflight:1 commit_midflight:2 commit_midflight:3 \
-	latency:1 latency:2 throughput:1 mapped_v4:1 ovf_not_duplicate:1 irq_status_level:1 \
-	cmd_fifo_full:1 csr_readback:1 set_tuple_reuse:1
+# top-level tests as tables_rows_entries:name:seed
+TOP_SIZE := 16_128_64
+TOP_TESTS ?= $(addprefix $(TOP_SIZE):,six_rule:1 six_rule:2 random_lookup:1 random_lookup:2 \
+	random_lookup:3 random_lookup:4 random_lookup:5 commit_midflight:1 commit_midflight:2 \
+	commit_midflight:3 latency:1 latency:2 throughput:1 mapped_v4:1 ovf_not_duplicate:1 \
+	irq_status_level:1 cmd_fifo_full:1 csr_readback:1 set_tuple_reuse:1 kick_invariants:1 \
+	kick_invariants:2 update_corners:1 protocol_cases:1 fill_target:1 insert_rate_target:1) \
+	16_32_64:fill_target:1 16_256_64:fill_target:1
 # engine testbench sizes: tables/rows/overflow entries
 ENG_SIZES ?= 4/32/16 16/128/64
 
@@ -59,18 +62,24 @@ $(BUILD)/eng_tb_%/Vchn_eng_tb: $(ENG_RTL) $(ENG_TB) dv/checkers/chn_update_engin
 	  -GOVERFLOW_ENTRIES=$(word 3,$(subst _, ,$*)) \
 	  --Mdir $(@D) $^
 
-$(BUILD)/top_tb/Vchn_tb_top: $(TOP_DEPS)
+$(BUILD)/top_tb_%/Vchn_tb_top: $(TOP_DEPS)
 	$(VERILATOR) $(VFLAGS) --timescale 1ns/1ps --top-module chn_tb_top -Idv/tb/top \
+	  -GNUM_TABLES=$(word 1,$(subst _, ,$*)) -GROWS_PER_WAY=$(word 2,$(subst _, ,$*)) \
+	  -GOVERFLOW_ENTRIES=$(word 3,$(subst _, ,$*)) \
 	  --Mdir $(@D) -f $(RTL_F) -f $(SIM_F) $(wildcard dv/checkers/*.sv) $(MODEL_SRC) $(TOP_TB)
 
-test-top: $(BUILD)/top_tb/Vchn_tb_top
+# runs size:test:seed on the top-level testbench built at that size
+TOP_BINS := $(sort $(foreach run,$(TOP_TESTS),$(BUILD)/top_tb_$(word 1,$(subst :, ,$(run)))/Vchn_tb_top))
+
+test-top: $(TOP_BINS)
 	for run in $(TOP_TESTS); do \
-	  name=$${run%%:*}; seed=$${run##*:}; \
-	  $< +TEST=$$name +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    > $(BUILD)/top_tb/$$name.$$seed.log 2>&1; status=$$?; \
-	  grep -q "^TEST $$name: PASS" $(BUILD)/top_tb/$$name.$$seed.log || status=1; \
-	  grep -h "^TEST \|^throughput:\|^latency:" $(BUILD)/top_tb/$$name.$$seed.log; \
-	  if [ $$status -ne 0 ]; then echo "top test $$name seed $$seed failed"; exit 1; fi; \
+	  size=$${run%%:*}; rest=$${run#*:}; name=$${rest%%:*}; seed=$${rest##*:}; \
+	  log=$(BUILD)/top_tb_$$size/$$name.$$seed.log; \
+	  $(BUILD)/top_tb_$$size/Vchn_tb_top +TEST=$$name +SEED=$$seed \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; status=$$?; \
+	  grep -q "^TEST $$name: PASS" $$log || status=1; \
+	  grep -h "^TEST \|(make test)" $$log; \
+	  if [ $$status -ne 0 ]; then echo "top test $$name seed $$seed ($$size) failed"; exit 1; fi; \
 	done
 
 test-model: $(BUILD)/model_check/Vchn_ref_parse_check

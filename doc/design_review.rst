@@ -50,8 +50,9 @@ plan or in the specification before the affected RTL was written.
      - The overflow branch of a table command needs an equal descriptor and
        an equal value, and it is taken only when the table has no pending
        match.
-     - Top-level test ``ovf_not_duplicate`` for the insert side. The delete
-       side needs table deletes and is in the test plan.
+     - Top-level tests ``ovf_not_duplicate`` (insert) and ``update_corners``
+       (a delete of an absent key covered by an overflow rule returns ABSENT
+       and the rule still matches).
    * - 5
      - An insert with k cuckoo moves costs 2 + 3k probes, not about 1.3, and
        a long kick path holds the engine long enough for 8 more pushes to
@@ -61,8 +62,8 @@ plan or in the specification before the affected RTL was written.
        full traffic, against 6,000). The control CPU reads the FIFO level
        before it pushes. A push on a full FIFO is answered SLVERR and changes
        nothing.
-     - Top-level test ``cmd_fifo_full``. The insert-rate target run is in
-       the test plan.
+     - Top-level tests ``cmd_fifo_full`` and ``insert_rate_target``, which
+       prints the inserts, the rate and the probes per insert.
    * - 6
      - No reduced size brings the whole block under the layout cell limit.
      - medium
@@ -75,7 +76,7 @@ plan or in the specification before the affected RTL was written.
      - medium
      - Capacity is stated as at least 90% of each table's slots plus the
        overflow. 16,384 is the slot count and the rule-index space.
-     - The fill target test, in the test plan.
+     - Top-level test ``fill_target``, per table at 32, 128 and 256 rows.
    * - 8
      - The clock floor was computed as 597.4 MHz (it is 597.33). The engine
        could start a command while the reset initialization owns the write
@@ -83,8 +84,9 @@ plan or in the specification before the affected RTL was written.
      - low
      - Figures corrected. The engine waits for the end of initialization.
        Sync writes clear dirty bits and never set one.
-     - ``cmd_fifo_full`` pushes commands during initialization. Commit tests
-       wait for every commit's status.
+     - ``cmd_fifo_full`` pushes commands during initialization.
+       ``update_corners`` runs back-to-back commits and waits for every
+       commit's status.
    * - 9
      - An untagged IPv6 frame of 300 bytes has a hop-by-hop header at byte
        54 with length 8, so a fragment header starts at byte 126 and its

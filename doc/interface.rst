@@ -202,19 +202,19 @@ order and pushes one status word for each command into the 16-entry status
 FIFO. A command completes only when its status can be pushed, so a full
 status FIFO holds the engine.
 
-========  ==============  ======================================  ========================
-Opcode    Command         Operands                                Statuses
-========  ==============  ======================================  ========================
-1         table insert    table, key, priority, rule index        OK, SPILLED, DUPLICATE,
+======  ================  ======================================  ========================
+Opcode  Command           Operands                                Statuses
+======  ================  ======================================  ========================
+1       table insert      table, key, priority, rule index        OK, SPILLED, DUPLICATE,
                                                                   FULL, INVALID
-2         table delete    table, key                              OK, ABSENT, INVALID
-3         overflow insert descriptor, key, priority, rule index   OK, DUPLICATE, FULL,
+2       table delete      table, key                              OK, ABSENT, INVALID
+3       overflow insert   descriptor, key, priority, rule index   OK, DUPLICATE, FULL,
                                                                   INVALID
-4         overflow delete descriptor, key                         OK, ABSENT, INVALID
-5         set tuple       table, descriptor                       OK, INVALID
-6         commit          none                                    OK
-other     none                                                    INVALID
-========  ==============  ======================================  ========================
+4       overflow delete   descriptor, key                         OK, ABSENT, INVALID
+5       set tuple         table, descriptor                       OK, INVALID
+6       commit            none                                    OK
+other   none              none                                    INVALID
+======  ================  ======================================  ========================
 
 A table number at or above NUM_TABLES in a table insert, table delete or set
 tuple, an illegal descriptor in an overflow command or a set tuple, and an

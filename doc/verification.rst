@@ -72,7 +72,54 @@ irq_status_level    Register reset values and byte strobes, status available as 
                     level (a clear by software leaves it set while a status waits),
                     FULL and INVALID pending bits
 cmd_fifo_full       A push to a full command FIFO is answered SLVERR and changes nothing
+csr_readback        Staging registers and every TABLE_DESC register read back what was
+                    written or set
+set_tuple_reuse     A table whose rule was inserted and deleted before any commit takes a
+                    new descriptor at once, and a deleted committed rule keeps the table
+                    non-empty until the next commit
+kick_invariants     Tables at 85 to 95% load take inserts with cuckoo moves while
+                    back-to-back headers aimed at the resident rules, and at the rules
+                    in full buckets, are checked. No resident rule is ever missed
+update_corners      Back-to-back commits, a commit after every insert, inserts that fail
+                    at KICK_BOUND 0, 1 and 128 (SPILLED, or FULL with the overflow
+                    full) after which every resident rule still hits, a delete queued
+                    behind the insert that moves its rule, a sink stall of thousands of
+                    cycles while updates continue, a delete and re-insert before a
+                    commit, a delete of an absent key covered by an overflow rule, and a
+                    set tuple refused on a non-empty table
+protocol_cases      The directed cases derived from the update protocol model
+fill_target         Every table filled with random keys at KICK_BOUND 128 until its first
+                    insert that is not OK, at 32, 128 and 256 rows per way
+insert_rate_target  Tables at 85% load, headers always valid and the sink always ready,
+                    one insert every 6,000 cycles with a delete for each and a commit
+                    every ten inserts, every result checked
 ==================  =====================================================================
+
+The update tests build their rule placement knowledge only from status
+locations, since the hash is not part of the specification. They fill a table
+at KICK_BOUND 0 until an insert spills to learn that both of a key's buckets
+are full.
+
+Targets
+-------
+
+Each figure is printed by the test that measures it, with the make target.
+
+=========================================  ===========================  ==============================
+Target (requirements)                      Test                         Measured (make test)
+=========================================  ===========================  ==============================
+595/600 headers per cycle, no updates      throughput                   100,000 headers in 100,000
+                                                                        cycles
+595/600 headers per cycle with 100,000     insert_rate_target           0.9985 headers per cycle;
+inserts per second at 85% load                                          100 of 100 inserts completed,
+                                                                        0.99 inserts per 6,000 cycles,
+                                                                        4.77 probes per insert
+Fixed latency of at most 40                latency, every test          27 cycles for every header that
+                                                                        met an empty queue
+90% fill before the first failure          fill_target                  lowest table 94.3% (128 rows),
+                                                                        92.5% (32 rows), 93.9% (256
+                                                                        rows)
+=========================================  ===========================  ==============================
 
 Mutants
 -------
@@ -94,5 +141,23 @@ Known gaps
   never reached. With the sink ready the highest latency seen was 27.
 - In commit_midflight most headers have an open epoch range, so two epochs of
   the same parity can both be accepted for one header.
-- No test measures the one-cycle admission loss per 256 cycles while updates
-  run, and no top-level test reaches a table insert that returns FULL.
+- The insert-rate window ends at the 600,000th cycle, but the last insert,
+  delete and commit complete 5,145 cycles later, so the measured rate is 0.99
+  inserts per 6,000 cycles although every offered insert completed. A single
+  insert with a long kick path takes up to 8,425 cycles under full traffic,
+  because the engine gets one probe slot per 256 cycles.
+- A set tuple on a table whose only rules were spilled into the overflow is
+  accepted. The specification counts only rules held in the table itself.
+
+Planned
+-------
+
+These checks belong to later work and are not built yet: the Scapy captures
+and the tshark cross-check of the parsing model, the random-mutation campaign
+of 200,000 headers through the top level, the counters and their tests, reset
+tests in mid-traffic and in the first cycle after reset, the parameter range
+in make test, coverage, formal proofs, ``make synth`` at full size and
+``make pnr``. The layout runs go unit by unit at the smallest parameters from
+one configuration and SDC, and they include the update engine, admission and
+mask and hash for one table besides the tuple table, the overflow array, the
+key extractor and the resolver with the result queue and command unit.

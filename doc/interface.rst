@@ -245,8 +245,8 @@ prefixes are ignored.
 - Overflow delete. Removes the pending overflow rule with the same descriptor
   and value, else ABSENT.
 - Set tuple. Sets a table's descriptor. It is INVALID unless the table holds
-  no rule in either generation. The descriptor applies to both generations at
-  once.
+  no rule in either generation, counting the rules spilled from it into the
+  overflow array. The descriptor applies to both generations at once.
 - Commit. Flips G and completes after the shadow copy.
 
 A slot holding a committed rule becomes free only after the commit that
@@ -360,7 +360,8 @@ Offset  Name             Access  Reset        Content
                                               [2] engine busy, [7:4] engine state,
                                               [11:8] command FIFO level, [20:16] status FIFO
                                               level
-0x00C   KICK_BOUND       RW      128          [7:0] cuckoo move bound; writes above 128 store 128
+0x00C   KICK_BOUND       RW      128          [7:0] cuckoo move bound; a value above 128
+                                              in [7:0] stores 128, [31:8] are ignored
 0x010   EXC_ACTION       RW      0x0EA8       action of class c in [2c+1:2c], c = 1 to 7;
                                               [1:0] read zero
 0x014   IRQ_PENDING      RW1C    0            [0] status available (read only),
@@ -381,8 +382,9 @@ Offset  Name             Access  Reset        Content
 The reset value of EXC_ACTION sets truncated, bad version, bad IHL and length
 mismatch to drop, chain past window to trap, and non-first fragment and not
 IP to classify. The engine states in STATE[7:4] are 0 initialization, 1 idle,
-2 probe, 3 kick search, 4 move, 5 write, 6 drain, 7 sync and 8 waiting for
-status FIFO space. The engine is busy in every state but 0 and 1.
+2 decode and probe, 3 kick search, 4 move, 5 write, 6 drain, 7 sync and 8
+status push, which lasts while the status FIFO is full. The engine is busy in
+every state but 0 and 1.
 
 Status available is the level "status FIFO not empty". It clears only when
 the last status has been read, and a write of one to it does nothing. The

@@ -42,7 +42,6 @@ package chn_acl_pkg;
   localparam int unsigned ADMIT_LAT = 1;  // s0  -> s1
   localparam int unsigned EXTRACT_LAT = 12;  // s1  -> s13
   localparam int unsigned HASH_LAT = 3;  // s13 -> s16
-  localparam int unsigned HASH_OVF_LAT = 1;  // s13 -> s14, key to the overflow array
   localparam int unsigned TABLE_LAT = 4;  // s16 -> s20
   localparam int unsigned OVF_LAT = 6;  // s14 -> s20
   localparam int unsigned RESOLVE_LAT = 5;  // s20 -> s25

@@ -29,7 +29,7 @@ module chn_key_extract
   localparam int unsigned WALK3_FIRST_BYTE = chn_ext_first_byte(WALK3_FIRST_WORD);
   localparam int unsigned WALK4_FIRST_BYTE = chn_ext_first_byte(WALK4_FIRST_WORD);
 
-  // The stage plan below is written for this latency.
+  // Stage split assumes EXTRACT_LAT of 12
   if (INPUT_STAGE + EXTRACT_LAT != OUTPUT_STAGE) begin : g_latency_check
     $error("chn_key_extract is built for %0d stages", OUTPUT_STAGE - INPUT_STAGE);
   end

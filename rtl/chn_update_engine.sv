@@ -395,6 +395,46 @@ module chn_update_engine
   );
 
   // ---------------------------------------------------------------------------
+  // SPILLED RULES
+  // ---------------------------------------------------------------------------
+  // A live overflow entry spilled from a table keeps that table's descriptor
+  // fixed, so a later table delete still finds it.
+  logic [OVERFLOW_ENTRIES-1:0]              spilled_q;
+  logic [OVERFLOW_ENTRIES-1:0][TABLE_W-1:0] spill_table_q;
+  logic [      MAX_TABLES-1:0]              spill_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spilled_q <= '0;
+    end else if (ovf_wr_d.en && ovf_wr_d.entry_en) begin
+      for (int unsigned entry = 0; entry < OVERFLOW_ENTRIES; entry++) begin
+        if (ovf_wr_d.index == OVF_INDEX_W'(entry)) begin
+          spilled_q[entry] <= step_q == STEP_SPILL;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ovf_wr_d.en && ovf_wr_d.entry_en) begin
+      for (int unsigned entry = 0; entry < OVERFLOW_ENTRIES; entry++) begin
+        if (ovf_wr_d.index == OVF_INDEX_W'(entry)) begin
+          spill_table_q[entry] <= table_index;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    spill_held = '0;
+    for (int unsigned entry = 0; entry < OVERFLOW_ENTRIES; entry++) begin
+      if (spilled_q[entry] && ovf_eng_valid[entry] != '0) begin
+        spill_held[spill_table_q[entry]] = 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // CONTROL
   // ---------------------------------------------------------------------------
   logic                          cmd_accept;
@@ -462,7 +502,7 @@ module chn_update_engine
           sts_d.code = STS_INVALID;
           step_d = STEP_STATUS;
         end else if (is_set_tuple) begin
-          if (occupied_padded[table_index]) begin
+          if (occupied_padded[table_index] || spill_held[table_index]) begin
             sts_d.code = STS_INVALID;
           end else begin
             desc_load = 1'b1;
@@ -703,14 +743,24 @@ module chn_update_engine
       new_entry_q.valid[shadow] <= 1'b1;
       new_entry_q.valid[gen_q] <= 1'b0;
     end
-    if (kick_way_load) begin
-      kick_way_q <= victim_loc.way;
-    end
-    if (move_dest_load) begin
-      move_dest_q <= move_dest_d;
-    end
-    if (move_index_load) begin
-      move_index_q <= move_index_d;
+  end
+
+  // PATH POSITION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kick_way_q   <= 1'b0;
+      move_dest_q  <= '0;
+      move_index_q <= '0;
+    end else begin
+      if (kick_way_load) begin
+        kick_way_q <= victim_loc.way;
+      end
+      if (move_dest_load) begin
+        move_dest_q <= move_dest_d;
+      end
+      if (move_index_load) begin
+        move_index_q <= move_index_d;
+      end
     end
   end
 

@@ -60,6 +60,7 @@ package chn_eng_tb_pkg;
     chn_key_t          value;
     logic [PRIO_W-1:0] prio;
     logic [RULE_W-1:0] rule;
+    bit                spilled;  // a table insert placed in the overflow, from table_index
   } chn_eng_rule_t;
 
   class chn_eng_rule_set;
@@ -67,10 +68,12 @@ package chn_eng_tb_pkg;
     chn_eng_rule_t   rules    [string];  // by identity
     bit              contents [string];
     int              per_table[];
+    int              spilled_per_table[];
 
     function new(chn_eng_tables names);
       this.names = names;
       per_table = new[MAX_TABLES];
+      spilled_per_table = new[MAX_TABLES];
     endfunction
 
     function string identity(chn_eng_rule_t rule);
@@ -87,6 +90,7 @@ package chn_eng_tb_pkg;
       rules.delete();
       contents.delete();
       foreach (per_table[table_index]) per_table[table_index] = 0;
+      foreach (spilled_per_table[table_index]) spilled_per_table[table_index] = 0;
     endfunction
 
     function int size();
@@ -101,6 +105,7 @@ package chn_eng_tb_pkg;
       rules[identity(rule)] = rule;
       contents[content(rule)] = 1'b1;
       if (!rule.is_ovf) per_table[rule.table_index]++;
+      if (rule.spilled) spilled_per_table[rule.table_index]++;
     endfunction
 
     function void remove(string id);
@@ -109,6 +114,7 @@ package chn_eng_tb_pkg;
       rule = rules[id];
       contents.delete(content(rule));
       if (!rule.is_ovf) per_table[rule.table_index]--;
+      if (rule.spilled) spilled_per_table[rule.table_index]--;
       rules.delete(id);
     endfunction
 
@@ -1149,7 +1155,7 @@ package chn_eng_tb_pkg;
           end
           if (rec.sts.code == STS_SPILLED) begin
             rule.is_ovf = 1'b1;
-            rule.table_index = 0;
+            rule.spilled = 1'b1;
             check_ovf_location(rec, rule, 1'b1);
             if (!rec.ovf_free[rec.sts.row]) begin
               error($sformatf("%s: spilled into overflow entry %0d, which was not free",
@@ -1329,6 +1335,11 @@ package chn_eng_tb_pkg;
       end
       if (holds_rules) begin
         expect_code(rec, STS_INVALID, "the table holds rules");
+        return;
+      end
+      if (pending.spilled_per_table[table_index] != 0 ||
+          committed.spilled_per_table[table_index] != 0) begin
+        expect_code(rec, STS_INVALID, "rules spilled from the table are live");
         return;
       end
       expect_code(rec, STS_OK, "the table is empty in both generations");

@@ -136,6 +136,7 @@ typedef struct {
   logic [15:0] rule_priority;
   logic [13:0] rule_index;
   bit fresh;  // inserted since the last commit, so never seen by a lookup
+  bit spilled;  // a table insert placed in the overflow array
 } model_rule_t;
 
 class chn_tb_rule_list;
@@ -166,9 +167,10 @@ class chn_tb_rule_list;
     return -1;
   endfunction
 
+  // Rules spilled from a table count as the table's own.
   function bit table_holds(int unsigned table_num);
     foreach (rules[index]) begin
-      if (!rules[index].overflow && rules[index].table_num == table_num) begin
+      if ((!rules[index].overflow || rules[index].spilled) && rules[index].table_num == table_num) begin
         return 1'b1;
       end
     end

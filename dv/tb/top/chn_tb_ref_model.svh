@@ -138,6 +138,7 @@ class chn_tb_ref_model;
     rule.rule_priority = cmd.rule_priority;
     rule.rule_index = cmd.rule_index;
     rule.fresh = 1'b1;
+    rule.spilled = overflow && cmd.opcode == OP_TABLE_INSERT;
     pending.rules.push_back(rule);
   endfunction
 

@@ -146,8 +146,6 @@ Known gaps
   inserts per 6,000 cycles although every offered insert completed. A single
   insert with a long kick path takes up to 8,425 cycles under full traffic,
   because the engine gets one probe slot per 256 cycles.
-- A set tuple on a table whose only rules were spilled into the overflow is
-  accepted. The specification counts only rules held in the table itself.
 
 Planned
 -------

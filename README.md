@@ -108,5 +108,11 @@ intent that no timing report backs yet.
   same-row forwarding, about 2,700 flops a way and 87,000 at the default size.
 - The update engine's main file has about 680 lines of logic, above the
   600-line guideline.
-- A set tuple is accepted on a table whose rules were all spilled into the
-  overflow array, because only rules held in the table count.
+- A reading of the RTL (no synthesis) puts these paths at or above the
+  1,667 ps budget: the extractor's first stage (tag, EtherType, L3 offset
+  and a 17-bit length subtraction in one cycle), the offset and datagram-end
+  arithmetic of each extension-walk step, the engine's 256-bit dirty-row
+  search feeding the probe register, and the engine's write bus, which one
+  register drives to every macro of every table.
+- The RAM wrapper's read-bank and forwarding select flops are loaded with
+  each read and have no reset. Nothing reads them before their first load.

@@ -81,7 +81,7 @@ is given.
 | 595/600 headers per cycle with one insert per 6,000 cycles at 85% load | 0.9985 headers per cycle, 100 of 100 inserts completed, 4.77 probes per insert (insert_rate_target) |
 | Fixed latency of at most 40 cycles | 27 cycles for every header that met an empty result queue (every top-level test) |
 | 90% fill per table before the first insert failure, 128-kick bound | lowest table 94.3% at 128 rows, 92.5% at 32 rows, 93.9% at 256 rows (fill_target) |
-| Mutants | 29 killed, 1 equivalent and waived (make mutants) |
+| Mutants | 28 of 30 killed; M18 proved equivalent by eqy and M35 waived with its reason in the table (make mutants) |
 
 Synthesis and layout have not been run, so the 600 MHz clock is a design
 intent that no timing report backs yet.

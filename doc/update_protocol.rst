@@ -6,7 +6,7 @@ The update engine changes the tuple tables while headers read them every cycle, 
 Pipeline model
 --------------
 
-Every rule firing is one clock. In each clock the model may put a tracked header at the probe injection point (cycle 13), lets the engine inject a waiting probe if cycle 13 is empty, runs one engine step with its writes, and then lets the tracked header read the tables. The timing is that of the architecture specification (section Lookup pipeline):
+Every rule firing is one clock. In each clock the model may put a tracked header at the probe injection point (cycle 13), lets the engine inject a waiting probe if cycle 13 is empty, runs one engine step with its writes, and then lets the tracked header read the tables. The timing is that of the lookup pipeline in the RTL:
 
 .. list-table::
    :header-rows: 1

@@ -40,7 +40,7 @@ package chn_acl_pkg;
   // Stage N is the cycle N after the header handshake; every unit meets its
   // latency exactly so that results leave in header order.
   localparam int unsigned ADMIT_LAT = 1;  // s0  -> s1
-  localparam int unsigned EXTRACT_LAT = 12;  // s1  -> s13
+  localparam int unsigned EXTRACT_LAT = 15;  // s1  -> s16
   localparam int unsigned HASH_LAT = 3;  // s13 -> s16
   localparam int unsigned TABLE_LAT = 4;  // s16 -> s20
   localparam int unsigned OVF_LAT = 6;  // s14 -> s20

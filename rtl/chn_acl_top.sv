@@ -62,8 +62,8 @@ module chn_acl_top
   chn_hdr_user_t                                                       adm_ext_user_s1;
 
   // extractor to mask and hash
-  chn_meta_t                                                           ext_hash_meta_s13;
-  chn_key_t                                                            ext_hash_key_s13;
+  chn_meta_t                                                           ext_hash_meta_s16;
+  chn_key_t                                                            ext_hash_key_s16;
 
   // mask and hash to overflow and tables
   chn_meta_t                                                           hash_ovf_meta_s14;
@@ -142,8 +142,8 @@ module chn_acl_top
       .adm_ext_gen_s1   (adm_ext_gen_s1),
       .adm_ext_data_s1  (adm_ext_data_s1),
       .adm_ext_user_s1  (adm_ext_user_s1),
-      .ext_hash_meta_s13(ext_hash_meta_s13),
-      .ext_hash_key_s13 (ext_hash_key_s13)
+      .ext_hash_meta_s16(ext_hash_meta_s16),
+      .ext_hash_key_s16 (ext_hash_key_s16)
   );
 
   // ---------------------------------------------------------------------------
@@ -155,8 +155,8 @@ module chn_acl_top
   ) u_mask_hash (
       .clk                       (clk),
       .rst_n                     (rst_sync_n),
-      .ext_hash_meta_s13         (ext_hash_meta_s13),
-      .ext_hash_key_s13          (ext_hash_key_s13),
+      .ext_hash_meta_s13         (ext_hash_meta_s16),
+      .ext_hash_key_s13          (ext_hash_key_s16),
       .eng_hash_probe_valid      (eng_hash_probe_valid),
       .hash_eng_probe_ready      (hash_eng_probe_ready),
       .eng_hash_probe            (eng_hash_probe),

@@ -38,6 +38,13 @@ package chn_ext_pkg;
   localparam int unsigned OFFSET_W = PKT_LEN_W + 1;
 
   // ---------------------------------------------------------------------------
+  // STAGES
+  // ---------------------------------------------------------------------------
+  localparam int unsigned IP_HEADER_LAT = 3;
+  localparam int unsigned WALK_STEP_LAT = 3;
+  localparam int unsigned WALK_STEPS = 4;
+
+  // ---------------------------------------------------------------------------
   // WALK WORDS
   // ---------------------------------------------------------------------------
   // Every L3 start is 2 modulo 4 and every IPv4 header and extension header

@@ -1,4 +1,4 @@
-// One step of the extension header walk, or the upper-layer read, in two stages.
+// One step of the extension header walk, or the upper-layer read, in three stages.
 module chn_ext_walk_step
   import chn_acl_pkg::*;
   import chn_ext_pkg::*;
@@ -10,8 +10,9 @@ module chn_ext_walk_step
     localparam int unsigned LAST_BYTE = chn_ext_last_byte(LAST_WORD)
 ) (
     input  logic                                      clk,
-    input  logic                                      read_valid,    // slot valid at the input
-    input  logic                                      decode_valid,  // same slot one cycle later
+    input  logic                                      select_valid,   // slot valid at the input
+    input  logic                                      check_valid,    // same slot one cycle later
+    input  logic                                      advance_valid,  // same slot two cycles later
     input  chn_ext_walk_t                             state_in,
     input  logic          [LAST_BYTE:FIRST_BYTE][7:0] beat_in,
     output chn_ext_walk_t                             state_out
@@ -22,7 +23,7 @@ module chn_ext_walk_step
   typedef logic [WORD_BYTES-1:0][7:0] word_t;  // byte i is at offset + i
 
   // ---------------------------------------------------------------------------
-  // READ
+  // SELECT
   // ---------------------------------------------------------------------------
   logic         [PAD_LAST_BYTE:FIRST_BYTE][7:0] padded_beat;
   word_t                                        read_word;
@@ -31,8 +32,6 @@ module chn_ext_walk_step
   logic         [            OFFSET_W-1:0]      short_last_byte;  // offset + 1
   logic         [            OFFSET_W-1:0]      long_last_byte;  // offset + 3
   logic         [            OFFSET_W-1:0]      last_byte;
-  logic                                         over_end;
-  logic                                         past_window;
 
   // Bytes past the window read as zero
   always_comb begin
@@ -56,8 +55,7 @@ module chn_ext_walk_step
   assign hdr_kind = chn_ext_hdr_kind(state_in.family, state_in.next_header);
 
   // The offset is 2 modulo 4, so offset + 1 only sets the low bits and
-  // offset + 3 only increments the word index. This keeps a full adder out of
-  // the path to the end compare.
+  // offset + 3 only increments the word index.
   assign short_last_byte = {state_in.offset[OFFSET_W-1:WORD_PHASE], 2'b11};
   assign long_last_byte = {state_in.offset[OFFSET_W-1:WORD_PHASE] + 1'b1, 2'b01};
 
@@ -71,79 +69,103 @@ module chn_ext_walk_step
     endcase
   end
 
-  // The datagram end never lies past LEN once the IP header checks have
-  // passed, so only the end is compared here.
-  assign over_end = needs_bytes && (last_byte >= state_in.datagram_end);
-  assign past_window = needs_bytes && (last_byte >= OFFSET_W'(HDR_BYTES));
-
-  chn_ext_walk_t read_state_q;
-  chn_ext_hdr_e  read_kind_q;
-  word_t         read_word_q;
-  logic          read_over_end_q;
-  logic          read_past_window_q;
+  chn_ext_walk_t                select_state_q;
+  chn_ext_hdr_e                 select_kind_q;
+  word_t                        select_word_q;
+  logic                         select_needs_q;
+  logic          [OFFSET_W-1:0] select_last_byte_q;
 
   always_ff @(posedge clk) begin
-    if (read_valid) begin
-      read_state_q <= state_in;
-      read_kind_q <= hdr_kind;
-      read_word_q <= read_word;
-      read_over_end_q <= over_end;
-      read_past_window_q <= past_window;
+    if (select_valid) begin
+      select_state_q <= state_in;
+      select_kind_q <= hdr_kind;
+      select_word_q <= read_word;
+      select_needs_q <= needs_bytes;
+      select_last_byte_q <= last_byte;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // DECODE
+  // CHECK
   // ---------------------------------------------------------------------------
-  logic          [OFFSET_W-1:0] hdr_length;
-  logic                         later_fragment;
-  chn_ext_walk_t                decode_state;
+  logic [OFFSET_W-1:0] hdr_length;
+  logic                over_end;
+  logic                past_window;
+
+  // The datagram end never lies past LEN once the IP header checks have
+  // passed, so only the end is compared here.
+  assign over_end = select_needs_q && (select_last_byte_q >= select_state_q.datagram_end);
+  assign past_window = select_needs_q && (select_last_byte_q >= OFFSET_W'(HDR_BYTES));
 
   always_comb begin
-    unique case (read_kind_q)
+    unique case (select_kind_q)
       HDR_FRAGMENT: hdr_length = OFFSET_W'(EXT_MIN_HDR_BYTES);
-      HDR_AUTH: hdr_length = (OFFSET_W'(read_word_q[1]) + OFFSET_W'(2)) << 2;
-      default: hdr_length = (OFFSET_W'(read_word_q[1]) + OFFSET_W'(1)) << 3;
+      HDR_AUTH: hdr_length = (OFFSET_W'(select_word_q[1]) + OFFSET_W'(2)) << 2;
+      default: hdr_length = (OFFSET_W'(select_word_q[1]) + OFFSET_W'(1)) << 3;
     endcase
   end
 
-  assign later_fragment = ({read_word_q[2], read_word_q[3][7:3]} != '0);
+  chn_ext_walk_t                check_state_q;
+  chn_ext_hdr_e                 check_kind_q;
+  word_t                        check_word_q;
+  logic                         check_over_end_q;
+  logic                         check_past_window_q;
+  logic          [OFFSET_W-1:0] check_hdr_length_q;
+
+  always_ff @(posedge clk) begin
+    if (check_valid) begin
+      check_state_q <= select_state_q;
+      check_kind_q <= select_kind_q;
+      check_word_q <= select_word_q;
+      check_over_end_q <= over_end;
+      check_past_window_q <= past_window;
+      check_hdr_length_q <= hdr_length;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ADVANCE
+  // ---------------------------------------------------------------------------
+  logic          later_fragment;
+  chn_ext_walk_t advance_state;
+
+  assign later_fragment = ({check_word_q[2], check_word_q[3][7:3]} != '0);
 
   always_comb begin
-    decode_state = read_state_q;
-    if ((read_state_q.exc_class == EXC_NONE) && !read_state_q.upper_done) begin
-      unique case (read_kind_q)
+    advance_state = check_state_q;
+    if ((check_state_q.exc_class == EXC_NONE) && !check_state_q.upper_done) begin
+      unique case (check_kind_q)
         HDR_OPTIONS, HDR_FRAGMENT, HDR_AUTH: begin
           if (LAST_STEP) begin
-            decode_state.exc_class = EXC_CHAIN_PAST;
-            decode_state.keep = KEEP_ADDR;
-          end else if (read_over_end_q) begin
-            decode_state.exc_class = EXC_TRUNCATED;
-            decode_state.keep = KEEP_ADDR;
-          end else if (read_past_window_q) begin
-            decode_state.exc_class = EXC_CHAIN_PAST;
-            decode_state.keep = KEEP_ADDR;
+            advance_state.exc_class = EXC_CHAIN_PAST;
+            advance_state.keep = KEEP_ADDR;
+          end else if (check_over_end_q) begin
+            advance_state.exc_class = EXC_TRUNCATED;
+            advance_state.keep = KEEP_ADDR;
+          end else if (check_past_window_q) begin
+            advance_state.exc_class = EXC_CHAIN_PAST;
+            advance_state.keep = KEEP_ADDR;
           end else begin
-            decode_state.next_header = read_word_q[0];
-            decode_state.offset = read_state_q.offset + hdr_length;
-            if ((read_kind_q == HDR_FRAGMENT) && later_fragment) begin
-              decode_state.exc_class = EXC_FRAGMENT;
-              decode_state.keep = KEEP_PROTOCOL;
+            advance_state.next_header = check_word_q[0];
+            advance_state.offset = check_state_q.offset + check_hdr_length_q;
+            if ((check_kind_q == HDR_FRAGMENT) && later_fragment) begin
+              advance_state.exc_class = EXC_FRAGMENT;
+              advance_state.keep = KEEP_PROTOCOL;
             end
           end
         end
         default: begin
-          decode_state.upper_done = 1'b1;
-          if (read_over_end_q) begin
-            decode_state.exc_class = EXC_TRUNCATED;
-          end else if (read_past_window_q) begin
-            decode_state.exc_class = EXC_CHAIN_PAST;
-          end else if (read_kind_q == HDR_PORTS) begin
-            decode_state.src_l4 = {read_word_q[0], read_word_q[1]};
-            decode_state.dst_l4 = {read_word_q[2], read_word_q[3]};
-          end else if (read_kind_q == HDR_ICMP) begin
-            decode_state.src_l4 = {8'd0, read_word_q[0]};
-            decode_state.dst_l4 = {8'd0, read_word_q[1]};
+          advance_state.upper_done = 1'b1;
+          if (check_over_end_q) begin
+            advance_state.exc_class = EXC_TRUNCATED;
+          end else if (check_past_window_q) begin
+            advance_state.exc_class = EXC_CHAIN_PAST;
+          end else if (check_kind_q == HDR_PORTS) begin
+            advance_state.src_l4 = {check_word_q[0], check_word_q[1]};
+            advance_state.dst_l4 = {check_word_q[2], check_word_q[3]};
+          end else if (check_kind_q == HDR_ICMP) begin
+            advance_state.src_l4 = {8'd0, check_word_q[0]};
+            advance_state.dst_l4 = {8'd0, check_word_q[1]};
           end
         end
       endcase
@@ -151,8 +173,8 @@ module chn_ext_walk_step
   end
 
   always_ff @(posedge clk) begin
-    if (decode_valid) begin
-      state_out <= decode_state;
+    if (advance_valid) begin
+      state_out <= advance_state;
     end
   end
 

@@ -10,8 +10,8 @@ module chn_key_extract_checker
     input logic                           adm_ext_valid_s1,
     input logic                           adm_ext_gen_s1,
     input logic          [ IN_PORT_W-1:0] adm_ext_in_port_s1,
-    input chn_meta_t                      ext_hash_meta_s13,
-    input chn_key_t                       ext_hash_key_s13,
+    input chn_meta_t                      ext_hash_meta_s16,
+    input chn_key_t                       ext_hash_key_s16,
     // walk state at the input of each read stage, step 1 in entry 0
     input logic          [WALK_READS-1:0] walk_read_valid,
     input chn_ext_walk_t [WALK_READS-1:0] walk_read_state
@@ -56,17 +56,17 @@ module chn_key_extract_checker
   logic     protocol_ports;
   logic     protocol_icmp;
 
-  assign out_valid = ext_hash_meta_s13.valid;
-  assign out_class = ext_hash_meta_s13.exc_class;
-  assign addr_zero = (ext_hash_key_s13.src_addr == '0) && (ext_hash_key_s13.dst_addr == '0);
-  assign l4_zero = (ext_hash_key_s13.src_l4 == '0) && (ext_hash_key_s13.dst_l4 == '0);
-  assign family_ip = (ext_hash_key_s13.family == FAMILY_IPV4)
-      || (ext_hash_key_s13.family == FAMILY_IPV6);
-  assign protocol_ports = (ext_hash_key_s13.protocol == 8'd6)
-      || (ext_hash_key_s13.protocol == 8'd17);
-  assign protocol_icmp = ((ext_hash_key_s13.family == FAMILY_IPV4)
-      && (ext_hash_key_s13.protocol == 8'd1)) || ((ext_hash_key_s13.family == FAMILY_IPV6)
-      && (ext_hash_key_s13.protocol == 8'd58));
+  assign out_valid = ext_hash_meta_s16.valid;
+  assign out_class = ext_hash_meta_s16.exc_class;
+  assign addr_zero = (ext_hash_key_s16.src_addr == '0) && (ext_hash_key_s16.dst_addr == '0);
+  assign l4_zero = (ext_hash_key_s16.src_l4 == '0) && (ext_hash_key_s16.dst_l4 == '0);
+  assign family_ip = (ext_hash_key_s16.family == FAMILY_IPV4)
+      || (ext_hash_key_s16.family == FAMILY_IPV6);
+  assign protocol_ports = (ext_hash_key_s16.protocol == 8'd6)
+      || (ext_hash_key_s16.protocol == 8'd17);
+  assign protocol_icmp = ((ext_hash_key_s16.family == FAMILY_IPV4)
+      && (ext_hash_key_s16.protocol == 8'd1)) || ((ext_hash_key_s16.family == FAMILY_IPV6)
+      && (ext_hash_key_s16.protocol == 8'd58));
 
   default clocking cb @(posedge clk);
   endclocking
@@ -81,25 +81,25 @@ module chn_key_extract_checker
   // TIMING AND METADATA
   // ---------------------------------------------------------------------------
   a_latency_forward :
-  assert property (adm_ext_valid_s1 |-> ##EXTRACT_LAT ext_hash_meta_s13.valid);
+  assert property (adm_ext_valid_s1 |-> ##EXTRACT_LAT ext_hash_meta_s16.valid);
 
   a_latency_backward :
   assert property (out_valid |-> history_out.valid);
 
   a_gen_carried :
-  assert property (out_valid |-> ext_hash_meta_s13.gen == history_out.gen);
+  assert property (out_valid |-> ext_hash_meta_s16.gen == history_out.gen);
 
   a_in_port_carried :
-  assert property (out_valid |-> ext_hash_key_s13.in_port == history_out.in_port);
+  assert property (out_valid |-> ext_hash_key_s16.in_port == history_out.in_port);
 
   a_probe_clear :
-  assert property (!ext_hash_meta_s13.probe);
+  assert property (!ext_hash_meta_s16.probe);
 
   // ---------------------------------------------------------------------------
   // KEY FIELDS
   // ---------------------------------------------------------------------------
   a_family_legal :
-  assert property (out_valid |-> ext_hash_key_s13.family != 2'd3);
+  assert property (out_valid |-> ext_hash_key_s16.family != 2'd3);
 
   a_clean_is_ip :
   assert property (out_valid && (out_class == EXC_NONE) |-> family_ip);
@@ -108,21 +108,21 @@ module chn_key_extract_checker
   assert property (out_valid && (out_class != EXC_NONE) |-> l4_zero);
 
   a_no_family_fields_zero :
-  assert property (out_valid && (ext_hash_key_s13.family == FAMILY_NONE)
-                   |-> addr_zero && (ext_hash_key_s13.protocol == '0) && l4_zero);
+  assert property (out_valid && (ext_hash_key_s16.family == FAMILY_NONE)
+                   |-> addr_zero && (ext_hash_key_s16.protocol == '0) && l4_zero);
 
   a_not_ip_fields :
   assert property (out_valid && (out_class == EXC_NOT_IP)
-                   |-> ext_hash_key_s13.family == FAMILY_NONE);
+                   |-> ext_hash_key_s16.family == FAMILY_NONE);
 
   a_ip_header_fields :
   assert property (out_valid && ((out_class == EXC_BAD_VER) || (out_class == EXC_BAD_IHL)
                    || (out_class == EXC_LEN_MISM))
-                   |-> family_ip && addr_zero && (ext_hash_key_s13.protocol == '0));
+                   |-> family_ip && addr_zero && (ext_hash_key_s16.protocol == '0));
 
   a_bad_ihl_ipv4 :
   assert property (out_valid && (out_class == EXC_BAD_IHL)
-                   |-> ext_hash_key_s13.family == FAMILY_IPV4);
+                   |-> ext_hash_key_s16.family == FAMILY_IPV4);
 
   a_fragment_family :
   assert property (out_valid && (out_class == EXC_FRAGMENT) |-> family_ip);
@@ -130,17 +130,17 @@ module chn_key_extract_checker
   // An IPv4 upper layer ends by byte 85, so only IPv6 reaches the window end.
   a_chain_past_ipv6 :
   assert property (out_valid && (out_class == EXC_CHAIN_PAST)
-                   |-> ext_hash_key_s13.family == FAMILY_IPV6);
+                   |-> ext_hash_key_s16.family == FAMILY_IPV6);
 
   a_ipv4_addr_low_zero :
-  assert property (out_valid && (ext_hash_key_s13.family == FAMILY_IPV4)
-                   |-> (ext_hash_key_s13.src_addr[ADDR_W-IPV4_ADDR_W-1:0] == IPV4_ADDR_LOW_ZERO)
-                   && (ext_hash_key_s13.dst_addr[ADDR_W-IPV4_ADDR_W-1:0] == IPV4_ADDR_LOW_ZERO));
+  assert property (out_valid && (ext_hash_key_s16.family == FAMILY_IPV4)
+                   |-> (ext_hash_key_s16.src_addr[ADDR_W-IPV4_ADDR_W-1:0] == IPV4_ADDR_LOW_ZERO)
+                   && (ext_hash_key_s16.dst_addr[ADDR_W-IPV4_ADDR_W-1:0] == IPV4_ADDR_LOW_ZERO));
 
   a_icmp_high_zero :
   assert property (out_valid && (out_class == EXC_NONE) && protocol_icmp
-                   |-> (ext_hash_key_s13.src_l4[L4_W-1:8] == '0)
-                   && (ext_hash_key_s13.dst_l4[L4_W-1:8] == '0));
+                   |-> (ext_hash_key_s16.src_l4[L4_W-1:8] == '0)
+                   && (ext_hash_key_s16.dst_l4[L4_W-1:8] == '0));
 
   a_other_protocol_l4_zero :
   assert property (out_valid && (out_class == EXC_NONE) && !protocol_ports && !protocol_icmp
@@ -184,8 +184,8 @@ bind chn_key_extract chn_key_extract_checker u_checker (
     .adm_ext_valid_s1  (adm_ext_valid_s1),
     .adm_ext_gen_s1    (adm_ext_gen_s1),
     .adm_ext_in_port_s1(adm_ext_user_s1.in_port),
-    .ext_hash_meta_s13 (ext_hash_meta_s13),
-    .ext_hash_key_s13  (ext_hash_key_s13),
-    .walk_read_valid   ({stage_valid[9], stage_valid[7], stage_valid[5], stage_valid[3]}),
-    .walk_read_state   ({walk_state_s9, walk_state_s7, walk_state_s5, walk_state_s3})
+    .ext_hash_meta_s16 (ext_hash_meta_s16),
+    .ext_hash_key_s16  (ext_hash_key_s16),
+    .walk_read_valid   ({stage_valid[13], stage_valid[10], stage_valid[7], stage_valid[4]}),
+    .walk_read_state   ({walk_state_s13, walk_state_s10, walk_state_s7, walk_state_s4})
 );

@@ -16,14 +16,14 @@ module chn_ext_tb;
       .adm_ext_gen_s1   (ext_if.gen),
       .adm_ext_data_s1  (ext_if.data),
       .adm_ext_user_s1  (ext_if.user),
-      .ext_hash_meta_s13(ext_if.meta),
-      .ext_hash_key_s13 (ext_if.key)
+      .ext_hash_meta_s16(ext_if.meta),
+      .ext_hash_key_s16 (ext_if.key)
   );
 
   // PORT WIDTHS
   initial begin
-    if ($bits(dut.adm_ext_user_s1) != USER_WIDTH || $bits(dut.ext_hash_meta_s13) != META_WIDTH ||
-        $bits(dut.ext_hash_key_s13) != chn_ref_parse_pkg::KEY_WIDTH ||
+    if ($bits(dut.adm_ext_user_s1) != USER_WIDTH || $bits(dut.ext_hash_meta_s16) != META_WIDTH ||
+        $bits(dut.ext_hash_key_s16) != chn_ref_parse_pkg::KEY_WIDTH ||
         $bits(dut.adm_ext_data_s1) != chn_ref_parse_pkg::DATA_WIDTH) begin
       $fatal(1, "ext_tb: extractor port widths differ from the testbench");
     end

@@ -4,7 +4,7 @@ package chn_ext_tb_pkg;
   import chn_ref_parse_pkg::*;
   import chn_ext_cases_pkg::*;
 
-  localparam int unsigned EXT_LATENCY = 12;
+  localparam int unsigned EXT_LATENCY = 15;
   localparam int unsigned USER_WIDTH = 26;
   localparam int unsigned META_WIDTH = 6;
   localparam int unsigned META_VALID = 5;

@@ -19,5 +19,6 @@ rtl/chn_eng_response.sv
 rtl/chn_eng_write_port.sv
 rtl/chn_eng_occupancy.sv
 rtl/chn_update_engine.sv
+rtl/chn_csr_counters.sv
 rtl/chn_csr.sv
 rtl/chn_acl_top.sv

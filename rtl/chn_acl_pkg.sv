@@ -340,6 +340,8 @@ package chn_acl_pkg;
   localparam int unsigned KICK_BOUND_MAX = 128;
   localparam int unsigned CMD_FIFO_DEPTH = 8;
   localparam int unsigned STS_FIFO_DEPTH = 16;
+  localparam int unsigned CMD_LEVEL_W = $clog2(CMD_FIFO_DEPTH + 1);
+  localparam int unsigned STS_LEVEL_W = $clog2(STS_FIFO_DEPTH + 1);
 
   // ---------------------------------------------------------------------------
   // CONTROL REGISTERS
@@ -364,10 +366,78 @@ package chn_acl_pkg;
   localparam logic [CSR_ADDR_W-1:0] REG_CMD_CTRL = 12'h054;
   localparam logic [CSR_ADDR_W-1:0] REG_CMD_PUSH = 12'h058;
   localparam logic [CSR_ADDR_W-1:0] REG_TABLE_DESC0 = 12'h100;  // 8 bytes a table
+  localparam int unsigned TABLE_DESC_STRIDE = 8;
+
+  // The counter block holds one word per counter, the latched high word first.
+  localparam logic [CSR_ADDR_W-1:0] REG_COUNT_HI = 12'h200;
+  localparam logic [CSR_ADDR_W-1:0] REG_PKT_COUNT = 12'h204;
+  localparam logic [CSR_ADDR_W-1:0] REG_MISS_COUNT = 12'h208;
+  localparam logic [CSR_ADDR_W-1:0] REG_EXC_COUNT0 = 12'h220;  // class c at +4c
+  localparam logic [CSR_ADDR_W-1:0] REG_MATCH_COUNT0 = 12'h240;  // match source s at +4s
+  localparam logic [CSR_ADDR_W-1:0] REG_SPILL_COUNT0 = 12'h2C0;  // table t at +4t
+  localparam logic [CSR_ADDR_W-1:0] REG_OCCUPANCY0 = 12'h300;  // table t at +4t, overflow at 0x340
+  localparam int unsigned COUNT_STRIDE = 4;
+
+  // counter number: word offset in the counter block
+  localparam int unsigned COUNT_WORDS = 64;
+  localparam int unsigned COUNT_INDEX_W = $clog2(COUNT_WORDS);
+  localparam int unsigned CNT_PKT = 32'(REG_PKT_COUNT - REG_COUNT_HI) / COUNT_STRIDE;
+  localparam int unsigned CNT_MISS = 32'(REG_MISS_COUNT - REG_COUNT_HI) / COUNT_STRIDE;
+  localparam int unsigned CNT_EXC0 = 32'(REG_EXC_COUNT0 - REG_COUNT_HI) / COUNT_STRIDE;
+  localparam int unsigned CNT_MATCH0 = 32'(REG_MATCH_COUNT0 - REG_COUNT_HI) / COUNT_STRIDE;
+  localparam int unsigned CNT_SPILL0 = 32'(REG_SPILL_COUNT0 - REG_COUNT_HI) / COUNT_STRIDE;
+  localparam int unsigned NUM_MATCH_SOURCES = MAX_TABLES + 1;  // tables, then the overflow
+
+  localparam int unsigned COUNT_W = 48;
+  localparam int unsigned COUNT_HI_W = COUNT_W - CSR_DATA_W;
+  localparam int unsigned OCC_W = 12;
+
+  localparam logic [KICK_BOUND_W-1:0] KICK_BOUND_RESET = KICK_BOUND_W'(KICK_BOUND_MAX);
 
   localparam int unsigned IRQ_STATUS = 0;
   localparam int unsigned IRQ_FULL = 1;
   localparam int unsigned IRQ_INVALID = 2;
   localparam int unsigned NUM_IRQ = 3;
+
+  // register words
+  typedef struct packed {
+    logic [7:0] pipe_depth;        // [31:24]
+    logic [7:0] overflow_entries;  // [23:16]
+    logic [7:0] rows_log2;         // [15:8]
+    logic [7:0] num_tables;        // [7:0]
+  } chn_params_reg_t;
+
+  typedef struct packed {
+    logic [10:0]            reserved_31_21;
+    logic [STS_LEVEL_W-1:0] sts_level;       // [20:16]
+    logic [3:0]             reserved_15_12;
+    logic [CMD_LEVEL_W-1:0] cmd_level;       // [11:8]
+    chn_eng_state_e         eng_state;       // [7:4]
+    logic                   reserved_3;
+    logic                   busy;            // [2]
+    logic                   gen;             // [1]
+    logic                   init_done;       // [0]
+  } chn_state_reg_t;
+
+  typedef struct packed {
+    logic       valid;           // [31] the read popped a status
+    logic [2:0] reserved_30_28;
+    chn_sts_t   status;          // [27:0]
+  } chn_status_reg_t;
+
+  typedef struct packed {
+    logic [1:0]        reserved_31_30;
+    logic [RULE_W-1:0] rule;            // [29:16]
+    logic [PRIO_W-1:0] prio;            // [15:0]
+  } chn_rule_reg_t;
+
+  typedef struct packed {
+    logic [7:0]         reserved_31_24;
+    logic [TAG_W-1:0]   tag;             // [23:16]
+    logic [3:0]         reserved_15_12;
+    logic [TABLE_W-1:0] table_id;        // [11:8]
+    logic [3:0]         reserved_7_4;
+    logic [3:0]         opcode;          // [3:0]
+  } chn_ctrl_reg_t;
 
 endpackage

@@ -109,6 +109,7 @@ module chn_acl_top
   chn_sts_t                                                            eng_csr_sts;
   logic           [    KICK_BOUND_W-1:0]                               csr_eng_kick_bound;
   logic           [       2*NUM_EXC-1:0]                               csr_res_exc_action;
+  logic           [      NUM_TABLES-1:0][        OCC_W-1:0]            eng_csr_occupancy;
 
   assign init_done = &tbl_init_done;
 
@@ -321,7 +322,15 @@ module chn_acl_top
       .eng_csr_state     (eng_csr_state),
       .eng_csr_tbl_desc  (eng_tbl_desc),
       .init_done         (init_done),
-      .irq               (irq)
+      .irq               (irq),
+      .m_res_tvalid      (m_res_tvalid),
+      .m_res_tready      (m_res_tready),
+      .m_res_tdata       (m_res_tdata),
+      .ovf_csr_valid     (ovf_eng_valid),
+      .eng_csr_occupancy (eng_csr_occupancy)
   );
+
+  // The update engine does not export its occupancy counts yet.
+  assign eng_csr_occupancy = '0;
 
 endmodule

@@ -6,45 +6,49 @@ module chn_csr
     parameter int unsigned ROWS_PER_WAY = ROWS_PER_WAY_DEFAULT,
     parameter int unsigned OVERFLOW_ENTRIES = OVERFLOW_ENTRIES_DEFAULT
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
     // AXI4-Lite slave
-    input  logic                              s_axil_awvalid,
-    output logic                              s_axil_awready,
-    input  logic           [  CSR_ADDR_W-1:0] s_axil_awaddr,
-    input  logic                              s_axil_wvalid,
-    output logic                              s_axil_wready,
-    input  logic           [  CSR_DATA_W-1:0] s_axil_wdata,
-    input  logic           [             3:0] s_axil_wstrb,
-    output logic                              s_axil_bvalid,
-    input  logic                              s_axil_bready,
-    output logic           [             1:0] s_axil_bresp,
-    input  logic                              s_axil_arvalid,
-    output logic                              s_axil_arready,
-    input  logic           [  CSR_ADDR_W-1:0] s_axil_araddr,
-    output logic                              s_axil_rvalid,
-    input  logic                              s_axil_rready,
-    output logic           [  CSR_DATA_W-1:0] s_axil_rdata,
-    output logic           [             1:0] s_axil_rresp,
+    input  logic                                                s_axil_awvalid,
+    output logic                                                s_axil_awready,
+    input  logic           [      CSR_ADDR_W-1:0]               s_axil_awaddr,
+    input  logic                                                s_axil_wvalid,
+    output logic                                                s_axil_wready,
+    input  logic           [      CSR_DATA_W-1:0]               s_axil_wdata,
+    input  logic           [                 3:0]               s_axil_wstrb,
+    output logic                                                s_axil_bvalid,
+    input  logic                                                s_axil_bready,
+    output logic           [                 1:0]               s_axil_bresp,
+    input  logic                                                s_axil_arvalid,
+    output logic                                                s_axil_arready,
+    input  logic           [      CSR_ADDR_W-1:0]               s_axil_araddr,
+    output logic                                                s_axil_rvalid,
+    input  logic                                                s_axil_rready,
+    output logic           [      CSR_DATA_W-1:0]               s_axil_rdata,
+    output logic           [                 1:0]               s_axil_rresp,
     // engine
-    output logic                              csr_eng_cmd_valid,
-    input  logic                              eng_csr_cmd_ready,
-    output chn_cmd_t                          csr_eng_cmd,
-    input  logic                              eng_csr_sts_valid,
-    output logic                              csr_eng_sts_ready,
-    input  chn_sts_t                          eng_csr_sts,
-    output logic           [KICK_BOUND_W-1:0] csr_eng_kick_bound,
-    output logic           [   2*NUM_EXC-1:0] csr_res_exc_action,
-    input  logic                              eng_csr_gen,
-    input  chn_eng_state_e                    eng_csr_state,
-    input  chn_desc_t      [  NUM_TABLES-1:0] eng_csr_tbl_desc,
-    input  logic                              init_done,
-    output logic                              irq
+    output logic                                                csr_eng_cmd_valid,
+    input  logic                                                eng_csr_cmd_ready,
+    output chn_cmd_t                                            csr_eng_cmd,
+    input  logic                                                eng_csr_sts_valid,
+    output logic                                                csr_eng_sts_ready,
+    input  chn_sts_t                                            eng_csr_sts,
+    output logic           [    KICK_BOUND_W-1:0]               csr_eng_kick_bound,
+    output logic           [       2*NUM_EXC-1:0]               csr_res_exc_action,
+    input  logic                                                eng_csr_gen,
+    input  chn_eng_state_e                                      eng_csr_state,
+    input  chn_desc_t      [      NUM_TABLES-1:0]               eng_csr_tbl_desc,
+    input  logic                                                init_done,
+    output logic                                                irq,
+    // counter events and occupancy
+    input  logic                                                m_res_tvalid,
+    input  logic                                                m_res_tready,
+    input  logic           [        RESULT_W-1:0]               m_res_tdata,
+    input  logic           [OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0] ovf_csr_valid,
+    input  logic           [      NUM_TABLES-1:0][   OCC_W-1:0] eng_csr_occupancy
 );
 
   localparam int unsigned STROBE_W = CSR_DATA_W / 8;
-  localparam int unsigned CMD_LEVEL_W = $clog2(CMD_FIFO_DEPTH + 1);
-  localparam int unsigned STS_LEVEL_W = $clog2(STS_FIFO_DEPTH + 1);
   localparam int unsigned KEY_PAD_W = KEY_WORDS * CSR_DATA_W;
   localparam int unsigned CMD_W = $bits(chn_cmd_t);
   localparam int unsigned STS_W = $bits(chn_sts_t);
@@ -53,6 +57,7 @@ module chn_csr
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [CSR_ADDR_W-1:0] WORD_MASK = ~CSR_ADDR_W'(STROBE_W - 1);
+  localparam int unsigned STATS_LSB = COUNT_INDEX_W + 3;  // counter and occupancy blocks
 
   // bytes of new_word whose strobe is set replace those of old_word
   function automatic logic [CSR_DATA_W-1:0] merge_bytes(logic [CSR_DATA_W-1:0] old_word,
@@ -67,78 +72,86 @@ module chn_csr
   endfunction
 
   // AXI4-Lite ports
-  logic                          port_enable_q;
-  logic                          write_addr_full_q;
-  logic      [   CSR_ADDR_W-1:0] write_addr_q;
-  logic                          write_data_full_q;
-  logic      [   CSR_DATA_W-1:0] write_data_q;
-  logic      [     STROBE_W-1:0] write_strobe_q;
-  logic                          write_en;
-  logic                          write_resp_valid_q;
-  logic      [              1:0] write_resp_q;
-  logic                          read_addr_full_q;
-  logic      [   CSR_ADDR_W-1:0] read_addr_q;
-  logic                          read_en;
-  logic                          read_data_valid_q;
-  logic      [   CSR_DATA_W-1:0] read_data_q;
-  logic      [   CSR_DATA_W-1:0] read_word;
+  logic                                port_enable_q;
+  logic                                write_addr_full_q;
+  logic            [   CSR_ADDR_W-1:0] write_addr_q;
+  logic                                write_data_full_q;
+  logic            [   CSR_DATA_W-1:0] write_data_q;
+  logic            [     STROBE_W-1:0] write_strobe_q;
+  logic                                write_en;
+  logic                                write_resp_valid_q;
+  logic            [              1:0] write_resp_q;
+  logic                                read_addr_full_q;
+  logic            [   CSR_ADDR_W-1:0] read_addr_q;
+  logic                                read_en;
+  logic                                read_word_valid_q;
+  logic            [   CSR_DATA_W-1:0] read_word_q;
+  logic                                stats_read_q;
+  logic            [   CSR_DATA_W-1:0] stats_word;
+  logic                                read_data_valid_q;
+  logic            [   CSR_DATA_W-1:0] read_data_q;
+  logic            [   CSR_DATA_W-1:0] read_word;
 
   // register writes
-  logic                          write_kick_bound;
-  logic                          write_exc_action;
-  logic                          write_irq_pending;
-  logic                          write_irq_enable;
-  logic      [    KEY_WORDS-1:0] write_key;
-  logic                          write_desc_lo;
-  logic                          write_desc_hi;
-  logic                          write_rule;
-  logic                          write_ctrl;
-  logic                          write_push;
-  logic      [   CSR_DATA_W-1:0] merged_word;
+  logic                                write_kick_bound;
+  logic                                write_exc_action;
+  logic                                write_irq_pending;
+  logic                                write_irq_enable;
+  logic            [    KEY_WORDS-1:0] write_key;
+  logic                                write_desc_lo;
+  logic                                write_desc_hi;
+  logic                                write_rule;
+  logic                                write_ctrl;
+  logic                                write_push;
+  logic            [   CSR_DATA_W-1:0] merged_word;
 
   // registers
-  logic      [ KICK_BOUND_W-1:0] kick_bound_q;
-  logic      [ EXC_ACTION_W-1:2] exc_action_q;  // class 0 has no action
-  logic      [      NUM_IRQ-1:0] irq_enable_q;
-  logic      [      NUM_IRQ-1:1] irq_flag_q;  // FULL and INVALID
-  logic      [      NUM_IRQ-1:1] irq_flag_set;
-  logic      [      NUM_IRQ-1:1] irq_flag_clear;
-  logic      [      NUM_IRQ-1:0] irq_pending;
-  chn_key_t                      cmd_key_q;
-  logic      [    KEY_PAD_W-1:0] cmd_key_words;
-  logic      [    KEY_PAD_W-1:0] cmd_key_next;
-  logic      [KEY_PAD_W-1:KEY_W] unused_key_pad;
-  chn_desc_t                     cmd_desc_q;
-  logic      [       PRIO_W-1:0] cmd_prio_q;
-  logic      [       RULE_W-1:0] cmd_rule_q;
-  logic      [              3:0] cmd_opcode_q;
-  logic      [      TABLE_W-1:0] cmd_table_q;
-  logic      [        TAG_W-1:0] cmd_tag_q;
-  logic      [   CSR_DATA_W-1:0] desc_hi_word;
-  logic      [   CSR_DATA_W-1:0] rule_word;
-  logic      [   CSR_DATA_W-1:0] ctrl_word;
-  logic      [   CSR_DATA_W-1:0] exc_action_word;
-  logic      [   CSR_DATA_W-1:0] state_word;
-  logic      [   CSR_DATA_W-1:0] params_word;
-  logic      [   CSR_DATA_W-1:0] status_word;
-  logic      [   CSR_DATA_W-1:0] table_desc_word;
-  logic      [   CSR_ADDR_W-3:0] table_desc_offset;  // in words
-  logic                          engine_busy;
+  logic            [ KICK_BOUND_W-1:0] kick_bound_q;
+  logic            [ EXC_ACTION_W-1:2] exc_action_q;  // class 0 has no action
+  logic            [      NUM_IRQ-1:0] irq_enable_q;
+  logic            [      NUM_IRQ-1:1] irq_flag_q;  // FULL and INVALID
+  logic            [      NUM_IRQ-1:1] irq_flag_set;
+  logic            [      NUM_IRQ-1:1] irq_flag_clear;
+  logic            [      NUM_IRQ-1:0] irq_pending;
+  chn_key_t                            cmd_key_q;
+  logic            [    KEY_PAD_W-1:0] cmd_key_words;
+  logic            [    KEY_PAD_W-1:0] cmd_key_next;
+  logic            [KEY_PAD_W-1:KEY_W] unused_key_pad;
+  chn_desc_t                           cmd_desc_q;
+  logic            [       PRIO_W-1:0] cmd_prio_q;
+  logic            [       RULE_W-1:0] cmd_rule_q;
+  logic            [              3:0] cmd_opcode_q;
+  logic            [      TABLE_W-1:0] cmd_table_q;
+  logic            [        TAG_W-1:0] cmd_tag_q;
+  logic            [   CSR_DATA_W-1:0] desc_hi_word;
+  chn_rule_reg_t                       rule_word;
+  chn_ctrl_reg_t                       ctrl_word;
+  /* verilator lint_off UNUSEDSIGNAL */  // reserved bits
+  chn_rule_reg_t                       merged_rule;
+  chn_ctrl_reg_t                       merged_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            [   CSR_DATA_W-1:0] exc_action_word;
+  chn_state_reg_t                      state_word;
+  chn_params_reg_t                     params_word;
+  chn_status_reg_t                     status_word;
+  logic            [   CSR_DATA_W-1:0] table_desc_word;
+  logic            [   CSR_ADDR_W-3:0] table_desc_offset;  // in words
+  logic                                engine_busy;
 
   // FIFOs
-  chn_cmd_t                      cmd_push_data;
-  logic                          cmd_push;
-  logic                          cmd_pop;
-  logic                          cmd_empty;
-  logic                          cmd_full;
-  logic      [  CMD_LEVEL_W-1:0] cmd_level;
-  chn_sts_t                      sts_pop_data;
-  logic                          sts_push;
-  logic                          sts_pop;
-  logic                          sts_empty;
-  logic                          sts_full;
-  logic      [  STS_LEVEL_W-1:0] sts_level;
-  logic                          read_status_pop;
+  chn_cmd_t                            cmd_push_data;
+  logic                                cmd_push;
+  logic                                cmd_pop;
+  logic                                cmd_empty;
+  logic                                cmd_full;
+  logic            [  CMD_LEVEL_W-1:0] cmd_level;
+  chn_sts_t                            sts_pop_data;
+  logic                                sts_push;
+  logic                                sts_pop;
+  logic                                sts_empty;
+  logic                                sts_full;
+  logic            [  STS_LEVEL_W-1:0] sts_level;
+  logic                                read_status_pop;
 
   // ---------------------------------------------------------------------------
   // WRITE CHANNELS
@@ -193,12 +206,16 @@ module chn_csr
   // ---------------------------------------------------------------------------
   // READ CHANNELS
   // ---------------------------------------------------------------------------
-  assign s_axil_arready = port_enable_q && !read_addr_full_q && !read_data_valid_q;
+  // A read takes two cycles after its address is held: the first registers
+  // the register select, the second the counter high half.
+  assign s_axil_arready = port_enable_q && !read_addr_full_q && !read_word_valid_q
+      && !read_data_valid_q;
   assign read_en = read_addr_full_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_addr_full_q  <= 1'b0;
+      read_word_valid_q <= 1'b0;
       read_data_valid_q <= 1'b0;
     end else begin
       if (read_en) begin
@@ -206,7 +223,8 @@ module chn_csr
       end else if (s_axil_arvalid && s_axil_arready) begin
         read_addr_full_q <= 1'b1;
       end
-      if (read_en) begin
+      read_word_valid_q <= read_en;
+      if (read_word_valid_q) begin
         read_data_valid_q <= 1'b1;
       end else if (s_axil_rready) begin
         read_data_valid_q <= 1'b0;
@@ -219,7 +237,11 @@ module chn_csr
       read_addr_q <= s_axil_araddr & WORD_MASK;
     end
     if (read_en) begin
-      read_data_q <= read_word;
+      read_word_q  <= read_word;
+      stats_read_q <= read_addr_q[CSR_ADDR_W-1:STATS_LSB] == REG_COUNT_HI[CSR_ADDR_W-1:STATS_LSB];
+    end
+    if (read_word_valid_q) begin
+      read_data_q <= stats_read_q ? stats_word : read_word_q;
     end
   end
 
@@ -250,8 +272,17 @@ module chn_csr
   // ---------------------------------------------------------------------------
   assign exc_action_word = CSR_DATA_W'({exc_action_q, 2'b00});
   assign desc_hi_word = CSR_DATA_W'(cmd_desc_q[DESC_W-1:CSR_DATA_W]);
-  assign rule_word = CSR_DATA_W'({cmd_rule_q, cmd_prio_q});
-  assign ctrl_word = CSR_DATA_W'({cmd_tag_q, 4'b0000, cmd_table_q, 4'b0000, cmd_opcode_q});
+  assign rule_word = '{reserved_31_30: '0, rule: cmd_rule_q, prio: cmd_prio_q};
+  assign ctrl_word = '{
+          reserved_31_24: '0,
+          tag: cmd_tag_q,
+          reserved_15_12: '0,
+          table_id: cmd_table_q,
+          reserved_7_4: '0,
+          opcode: cmd_opcode_q
+      };
+  assign merged_rule = merged_word;
+  assign merged_ctrl = merged_word;
   assign cmd_key_words = KEY_PAD_W'(cmd_key_q);
   assign unused_key_pad = cmd_key_next[KEY_PAD_W-1:KEY_W];
 
@@ -283,7 +314,7 @@ module chn_csr
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      kick_bound_q <= KICK_BOUND_W'(KICK_BOUND_MAX);
+      kick_bound_q <= KICK_BOUND_RESET;
       exc_action_q <= EXC_ACTION_RESET[EXC_ACTION_W-1:2];
       irq_enable_q <= '0;
     end else begin
@@ -347,13 +378,13 @@ module chn_csr
         cmd_desc_q[DESC_W-1:CSR_DATA_W] <= merged_word[DESC_HI_W-1:0];
       end
       if (write_rule) begin
-        cmd_prio_q <= merged_word[PRIO_W-1:0];
-        cmd_rule_q <= merged_word[16+:RULE_W];
+        cmd_prio_q <= merged_rule.prio;
+        cmd_rule_q <= merged_rule.rule;
       end
       if (write_ctrl) begin
-        cmd_opcode_q <= merged_word[3:0];
-        cmd_table_q <= merged_word[8+:TABLE_W];
-        cmd_tag_q <= merged_word[16+:TAG_W];
+        cmd_opcode_q <= merged_ctrl.opcode;
+        cmd_table_q <= merged_ctrl.table_id;
+        cmd_tag_q <= merged_ctrl.tag;
       end
     end
   end
@@ -420,12 +451,23 @@ module chn_csr
   // ---------------------------------------------------------------------------
   assign engine_busy = eng_csr_state != ENG_INIT && eng_csr_state != ENG_IDLE;
 
-  assign params_word = {
-    8'(PIPE_DEPTH), 8'(OVERFLOW_ENTRIES), 8'($clog2(ROWS_PER_WAY)), 8'(NUM_TABLES)
-  };
-  assign state_word = CSR_DATA_W'({
-    sts_level, 4'b0000, cmd_level, eng_csr_state, 1'b0, engine_busy, eng_csr_gen, init_done
-  });
+  assign params_word = '{
+          pipe_depth: 8'(PIPE_DEPTH),
+          overflow_entries: 8'(OVERFLOW_ENTRIES),
+          rows_log2: 8'($clog2(ROWS_PER_WAY)),
+          num_tables: 8'(NUM_TABLES)
+      };
+  assign state_word = '{
+          reserved_31_21: '0,
+          sts_level: sts_level,
+          reserved_15_12: '0,
+          cmd_level: cmd_level,
+          eng_state: eng_csr_state,
+          reserved_3: 1'b0,
+          busy: engine_busy,
+          gen: eng_csr_gen,
+          init_done: init_done
+      };
   assign status_word = sts_empty ? '0 : {1'b1, (CSR_DATA_W - 1 - STS_W)'(0), sts_pop_data};
 
   // Table t has its low word at offset 8t and its high word at 8t + 4.
@@ -466,5 +508,27 @@ module chn_csr
       default:         ;
     endcase
   end
+
+  // ---------------------------------------------------------------------------
+  // COUNTERS AND OCCUPANCY
+  // ---------------------------------------------------------------------------
+  chn_csr_counters #(
+      .NUM_TABLES      (NUM_TABLES),
+      .OVERFLOW_ENTRIES(OVERFLOW_ENTRIES)
+  ) u_counters (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .m_res_tvalid     (m_res_tvalid),
+      .m_res_tready     (m_res_tready),
+      .m_res_tdata      (m_res_tdata),
+      .sts_push         (sts_push),
+      .sts_push_data    (eng_csr_sts),
+      .ovf_csr_valid    (ovf_csr_valid),
+      .eng_csr_occupancy(eng_csr_occupancy),
+      .read_en          (read_en),
+      .read_addr        (read_addr_q),
+      .read_word_valid  (read_word_valid_q),
+      .read_word        (stats_word)
+  );
 
 endmodule

@@ -1,46 +1,58 @@
 // Assertions bound into the command and status unit.
 module chn_csr_checker
   import chn_acl_pkg::*;
-(
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic                                    s_axil_awready,
-    input logic                                    s_axil_wready,
-    input logic                                    s_axil_bvalid,
-    input logic                                    s_axil_bready,
-    input logic     [                         1:0] s_axil_bresp,
-    input logic                                    s_axil_arready,
-    input logic                                    s_axil_rvalid,
-    input logic                                    s_axil_rready,
-    input logic     [              CSR_DATA_W-1:0] s_axil_rdata,
-    input logic     [                         1:0] s_axil_rresp,
-    input logic                                    csr_eng_cmd_valid,
-    input logic                                    eng_csr_cmd_ready,
-    input logic                                    eng_csr_sts_valid,
-    input logic                                    csr_eng_sts_ready,
+#(
+    parameter int unsigned NUM_TABLES = NUM_TABLES_DEFAULT,
+    parameter int unsigned OVERFLOW_ENTRIES = OVERFLOW_ENTRIES_DEFAULT
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          s_axil_awready,
+    input logic                                          s_axil_wready,
+    input logic                                          s_axil_bvalid,
+    input logic                                          s_axil_bready,
+    input logic     [                 1:0]               s_axil_bresp,
+    input logic                                          s_axil_arready,
+    input logic                                          s_axil_rvalid,
+    input logic                                          s_axil_rready,
+    input logic     [      CSR_DATA_W-1:0]               s_axil_rdata,
+    input logic     [                 1:0]               s_axil_rresp,
+    input logic                                          csr_eng_cmd_valid,
+    input logic                                          eng_csr_cmd_ready,
+    input logic                                          eng_csr_sts_valid,
+    input logic                                          csr_eng_sts_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input chn_sts_t                                eng_csr_sts,        // code only
+    input chn_sts_t                                      eng_csr_sts,        // code only
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                    irq,
-    input logic                                    write_push,
-    input logic                                    cmd_push,
-    input logic                                    cmd_pop,
-    input logic                                    cmd_empty,
-    input logic                                    cmd_full,
-    input logic     [$clog2(CMD_FIFO_DEPTH+1)-1:0] cmd_level,
-    input logic                                    sts_push,
-    input logic                                    sts_pop,
-    input logic                                    sts_empty,
-    input logic                                    sts_full,
-    input logic     [$clog2(STS_FIFO_DEPTH+1)-1:0] sts_level,
-    input logic     [                 NUM_IRQ-1:0] irq_pending,
-    input logic     [                 NUM_IRQ-1:0] irq_enable_q
+    input logic                                          irq,
+    input logic                                          write_push,
+    input logic                                          cmd_push,
+    input logic                                          cmd_pop,
+    input logic                                          cmd_empty,
+    input logic                                          cmd_full,
+    input logic     [     CMD_LEVEL_W-1:0]               cmd_level,
+    input logic                                          sts_push,
+    input logic                                          sts_pop,
+    input logic                                          sts_empty,
+    input logic                                          sts_full,
+    input logic     [     STS_LEVEL_W-1:0]               sts_level,
+    input logic     [         NUM_IRQ-1:0]               irq_pending,
+    input logic     [         NUM_IRQ-1:0]               irq_enable_q,
+    input logic                                          s_axil_arvalid,
+    input logic     [      CSR_ADDR_W-1:0]               s_axil_araddr,
+    input logic                                          read_en,
+    /* verilator lint_off UNUSEDSIGNAL */  // word address only
+    input logic     [      CSR_ADDR_W-1:0]               read_addr_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                          m_res_tvalid,
+    input logic                                          m_res_tready,
+    input logic     [        RESULT_W-1:0]               m_res_tdata,
+    input logic     [OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0] ovf_csr_valid,
+    input logic     [      NUM_TABLES-1:0][   OCC_W-1:0] eng_csr_occupancy
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam int unsigned CMD_LEVEL_W = $clog2(CMD_FIFO_DEPTH + 1);
-  localparam int unsigned STS_LEVEL_W = $clog2(STS_FIFO_DEPTH + 1);
 
   logic                   history_valid_q;  // one cycle out of reset
   logic [CMD_LEVEL_W-1:0] cmd_level_expected_q;
@@ -180,6 +192,122 @@ module chn_csr_checker
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_pending & irq_enable_q));
 
+  // ---------------------------------------------------------------------------
+  // COUNTERS AND OCCUPANCY
+  // ---------------------------------------------------------------------------
+  // Every counter word is modelled as a plain 48-bit count of the events at
+  // the ports. A read samples the counters as they stood when its address was
+  // taken and the occupancy levels one cycle later.
+  localparam int unsigned BLOCK_LSB = COUNT_INDEX_W + 2;
+  localparam int unsigned OVF_COUNT_W = $clog2(OVERFLOW_ENTRIES + 1);
+
+  /* verilator lint_off UNUSEDSIGNAL */  // counted fields only
+  chn_result_t                                  result;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         result_taken;
+  logic                                         spilled;
+  logic        [  COUNT_WORDS-1:0][COUNT_W-1:0] model_count_q;
+  logic        [  OVF_COUNT_W-1:0]              ovf_occupancy;
+  logic        [  OVF_COUNT_W-1:0]              ovf_occupancy_d1_q;
+  logic        [  OVF_COUNT_W-1:0]              ovf_occupancy_d2_q;
+  logic                                         read_address_taken;
+  logic        [COUNT_INDEX_W-1:0]              address_index;
+  logic        [COUNT_INDEX_W-1:0]              held_index;
+  logic                                         stats_pending_q;  // read of either block in flight
+  logic                                         stats_counter_q;  // a counter word, not COUNT_HI
+  logic        [      COUNT_W-1:0]              stats_expected_q;
+  logic        [   COUNT_HI_W-1:0]              count_hi_model_q;
+
+  assign result = m_res_tdata;
+  assign result_taken = m_res_tvalid && m_res_tready;
+  assign spilled = sts_push && eng_csr_sts.code == STS_SPILLED;
+  assign read_address_taken = s_axil_arvalid && s_axil_arready;
+  assign address_index = s_axil_araddr[BLOCK_LSB-1:2];
+  assign held_index = read_addr_q[BLOCK_LSB-1:2];
+
+  always_comb begin
+    ovf_occupancy = '0;
+    for (int unsigned entry = 0; entry < OVERFLOW_ENTRIES; entry++) begin
+      ovf_occupancy = ovf_occupancy + OVF_COUNT_W'(ovf_csr_valid[entry] != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_count_q <= '0;
+      ovf_occupancy_d1_q <= '0;
+      ovf_occupancy_d2_q <= '0;
+    end else begin
+      if (result_taken) begin
+        model_count_q[CNT_PKT] <= model_count_q[CNT_PKT] + 1'b1;
+        if (result.action == ACT_CLASSIFY && !result.hit) begin
+          model_count_q[CNT_MISS] <= model_count_q[CNT_MISS] + 1'b1;
+        end
+        model_count_q[CNT_EXC0+32'(result.exc_class)] <=
+            model_count_q[CNT_EXC0+32'(result.exc_class)] + 1'b1;
+        if (result.hit) begin
+          model_count_q[CNT_MATCH0+32'(result.source)] <=
+              model_count_q[CNT_MATCH0+32'(result.source)] + 1'b1;
+        end
+      end
+      if (spilled) begin
+        model_count_q[CNT_SPILL0+32'(eng_csr_sts.table_id)] <=
+            model_count_q[CNT_SPILL0+32'(eng_csr_sts.table_id)] + 1'b1;
+      end
+      ovf_occupancy_d1_q <= ovf_occupancy;
+      ovf_occupancy_d2_q <= ovf_occupancy_d1_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stats_pending_q  <= 1'b0;
+      stats_counter_q  <= 1'b0;
+      count_hi_model_q <= '0;
+    end else begin
+      if (read_address_taken) begin
+        stats_pending_q <= s_axil_araddr[CSR_ADDR_W-1:BLOCK_LSB+1]
+            == REG_COUNT_HI[CSR_ADDR_W-1:BLOCK_LSB+1];
+        stats_counter_q <= s_axil_araddr[CSR_ADDR_W-1:BLOCK_LSB]
+            == REG_COUNT_HI[CSR_ADDR_W-1:BLOCK_LSB] && address_index != '0;
+      end else if (s_axil_rvalid && !read_resp_held_q) begin
+        stats_pending_q <= 1'b0;
+        if (stats_pending_q && stats_counter_q) begin
+          count_hi_model_q <= stats_expected_q[COUNT_W-1:CSR_DATA_W];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_address_taken) begin
+      stats_expected_q <= (address_index == '0) ? COUNT_W'(count_hi_model_q)
+          : model_count_q[address_index];
+    end
+    if (read_en && read_addr_q[CSR_ADDR_W-1:BLOCK_LSB] == REG_OCCUPANCY0[CSR_ADDR_W-1:BLOCK_LSB])
+    begin
+      stats_expected_q <= '0;
+      if (32'(held_index) < NUM_TABLES) begin
+        stats_expected_q <= COUNT_W'(eng_csr_occupancy[held_index]);
+      end else if (held_index == COUNT_INDEX_W'(MATCH_SRC_OVERFLOW)) begin
+        stats_expected_q <= COUNT_W'(ovf_occupancy_d2_q);
+      end
+    end
+  end
+
+  a_stats_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_axil_rvalid && !read_resp_held_q && stats_pending_q
+          |-> s_axil_rdata == stats_expected_q[CSR_DATA_W-1:0]);
+
+  c_count_hi_after_count :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_address_taken && s_axil_araddr == REG_COUNT_HI && count_hi_model_q != '0);
+
+  c_count_read_meets_result :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_address_taken && s_axil_araddr == REG_PKT_COUNT && result_taken);
+
   c_push_refused :
   cover property (@(posedge clk) disable iff (!rst_n) write_push && cmd_full);
 
@@ -188,4 +316,7 @@ module chn_csr_checker
 
 endmodule
 
-bind chn_csr chn_csr_checker u_checker (.*);
+bind chn_csr chn_csr_checker #(
+    .NUM_TABLES      (NUM_TABLES),
+    .OVERFLOW_ENTRIES(OVERFLOW_ENTRIES)
+) u_checker (.*);

@@ -32,7 +32,7 @@ TOP_TESTS ?= $(addprefix $(TOP_SIZE):,six_rule:1 six_rule:2 random_lookup:1 rand
 # engine testbench sizes: tables/rows/overflow entries
 ENG_SIZES ?= 4/32/16 16/128/64
 
-.PHONY: all lint elab test test-ext test-eng test-top test-model mutants model clean
+.PHONY: all lint elab test test-ext test-eng test-top test-model test-regs mutants model clean
 
 all: lint elab test
 
@@ -95,7 +95,30 @@ test-eng: $(ENG_BINS)
 	  $$bin +TEST=all +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
 	done; done
 
-test: test-model test-ext test-eng test-top
+# REGISTER HEADER AGAINST THE PACKAGE
+# Every object-like CHN_ACL_ macro of the header is printed by a C program and
+# compared with the value the package gives for the same name.
+REGS_DIR := $(BUILD)/regs
+REGS_HEADER := include/chn_acl_regs.h
+
+$(REGS_DIR)/Vchn_regs_dump: rtl/chn_acl_pkg.sv dv/regs/chn_regs_dump.sv
+	$(VERILATOR) $(VFLAGS) --top-module chn_regs_dump --Mdir $(@D) $^
+
+$(REGS_DIR)/chn_regs_dump_c: $(REGS_HEADER) dv/regs/chn_regs_dump.c
+	mkdir -p $(@D)
+	sed -n 's/^#define[ \t][ \t]*\(CHN_ACL_[A-Z0-9_]*\)[ \t].*/CHN_REGS_SHOW(\1)/p' $(REGS_HEADER) \
+	  > $(@D)/chn_regs_list.inc
+	cc -std=c99 -pedantic -Wall -Wextra -Werror -Iinclude -I$(@D) -o $@ dv/regs/chn_regs_dump.c
+
+test-regs: $(REGS_DIR)/Vchn_regs_dump $(REGS_DIR)/chn_regs_dump_c
+	$(REGS_DIR)/Vchn_regs_dump > $(REGS_DIR)/package.log
+	grep '^CHN_ACL_' $(REGS_DIR)/package.log | sort > $(REGS_DIR)/package.txt
+	$(REGS_DIR)/chn_regs_dump_c | sort > $(REGS_DIR)/header.txt
+	test -s $(REGS_DIR)/header.txt
+	diff $(REGS_DIR)/package.txt $(REGS_DIR)/header.txt
+	echo "test-regs: $$(wc -l < $(REGS_DIR)/header.txt) constants agree"
+
+test: test-regs test-model test-ext test-eng test-top
 
 # MUTANTS (deliberate test bugs, each applied to a copy of the RTL)
 mutants:

@@ -348,7 +348,14 @@ Registers
 Addresses are byte addresses of 32-bit registers. Reads of unmapped
 addresses return zero and writes to them or to read-only registers are
 ignored, both with an OKAY response. Write strobes are honoured byte by byte
-on the read-write registers.
+on the read-write registers. The only SLVERR response is the one for a push
+to a full command FIFO.
+
+The slave serves one read and one write at a time. ``s_axil_rvalid`` rises
+three cycles after the read address handshake, and ``s_axil_bvalid`` rises
+two cycles after the later of the write address and write data handshakes.
+A read takes one cycle more than a register select alone would need, because
+the counter words are read in two halves on consecutive cycles.
 
 ======  ===============  ======  ===========  ===================================================
 Offset  Name             Access  Reset        Content
@@ -377,6 +384,19 @@ Offset  Name             Access  Reset        Content
 0x058   CMD_PUSH         WO      --           a write pushes the staged command
 0x100   TABLE_DESC       RO      0            table t descriptor [31:0] at 0x100 + 8t,
                                               [35:32] at 0x104 + 8t; zero past NUM_TABLES
+0x200   COUNT_HI         RO      0            [15:0] bits [47:32] latched by the last read
+                                              of a counter word
+0x204   PKT_COUNT        RO      0            packet counter [31:0]
+0x208   MISS_COUNT       RO      0            miss counter [31:0]
+0x220   EXC_COUNT        RO      0            class c counter [31:0] at 0x220 + 4c, c = 0 to 7
+0x240   MATCH_COUNT      RO      0            table t match counter [31:0] at 0x240 + 4t,
+                                              overflow match counter at 0x280;
+                                              zero past NUM_TABLES
+0x2C0   SPILL_COUNT      RO      0            table t spill counter [31:0] at 0x2C0 + 4t;
+                                              zero past NUM_TABLES
+0x300   OCCUPANCY        RO      0            [11:0] occupied slots of table t at 0x300 + 4t,
+                                              occupied overflow entries at 0x340;
+                                              zero past NUM_TABLES
 ======  ===============  ======  ===========  ===================================================
 
 The reset value of EXC_ACTION sets truncated, bad version, bad IHL and length
@@ -392,18 +412,89 @@ FULL and INVALID bits are set when a status with that code is pushed and
 cleared by writing one. ``irq`` is the OR of the pending bits that are
 enabled.
 
+The C header ``chn_acl_regs.h`` names every address, field and reset value
+above with the prefix ``CHN_ACL_``.
+
+Counters
+~~~~~~~~
+
+Every counter is 48 bits wide. It counts events at the result port or at the
+status FIFO, resets to zero with the block and wraps from 2^48 - 1 to zero.
+Software cannot write or clear a counter, so it takes differences between
+reads.
+
+==============  ============  =====================================================
+Counter         Word          Adds one for every
+==============  ============  =====================================================
+PKT_COUNT       0x204         result taken at the result port
+                              (``m_res_tvalid`` and ``m_res_tready`` high)
+MISS_COUNT      0x208         result taken with action classify and hit zero
+EXC_COUNT c     0x220 + 4c    result taken with class c (class 0 counts the
+                              well-formed headers)
+MATCH_COUNT s   0x240 + 4s    result taken with hit set and source s (table s,
+                              or 16 for the overflow array)
+SPILL_COUNT t   0x2C0 + 4t    SPILLED status with table t, counted when it is
+                              pushed into the status FIFO
+==============  ============  =====================================================
+
+Results are counted when the sink takes them, so a result held by a stalled
+sink is counted late, and a header dropped by a reset is never counted. The
+eight EXC_COUNT sum to PKT_COUNT. PKT_COUNT equals MISS_COUNT plus the sum of
+the MATCH_COUNT plus the results whose action is not classify.
+
+A read of a counter word returns bits [31:0] of the counter and copies bits
+[47:32] of the same value into COUNT_HI. Software reads the counter word
+first and COUNT_HI next. COUNT_HI is shared by all counters, so a read of
+another counter word in between replaces it, and software that reads counters
+from more than one thread must keep each pair of reads together. Reads of
+COUNT_HI, OCCUPANCY and every register outside the counter block leave
+COUNT_HI unchanged. A word of the counter block that holds no counter (0x20C
+to 0x21C, 0x284 to 0x2BC, and the counters of tables past NUM_TABLES) reads
+as a counter that stays zero, so its read sets COUNT_HI to zero.
+
+A counter read returns the number of events before the cycle of its read
+address handshake. A result taken in cycle a - 1 or earlier is included when
+the handshake is in cycle a, and a result taken in cycle a or later is not.
+A status pushed into the status FIFO counts in the same way from the cycle
+of the push. A SPILLED status that software has popped is therefore included
+in every later read of SPILL_COUNT of its table.
+
+Occupancy
+~~~~~~~~~
+
+OCCUPANCY t is the number of slots of table t that hold a rule in either
+generation, 0 to 8 x ROWS_PER_WAY. The word at 0x340 is the number of
+overflow entries that hold a rule in either generation, 0 to
+OVERFLOW_ENTRIES, and it includes the rules spilled from the tables. A slot
+whose committed rule has been deleted stays occupied until the commit that
+follows the delete. A rule inserted and deleted again before any commit
+leaves its slot free at once.
+
+These words are levels, not counters, and a read of one does not touch
+COUNT_HI. They follow the rule writes by a few cycles. Once the status of a
+command has been popped, every later OCCUPANCY read includes the changes of
+that command.
+
 When requests meet
 ------------------
 
 - A push to CMD_PUSH when the command FIFO is full is answered SLVERR and
-  changes nothing. Software reads the command FIFO level before it pushes.
+  changes nothing. The FIFO, its level and the staging registers keep their
+  values and no status is pushed for it. Software reads the command FIFO
+  level before it pushes.
 - A push copies the staging registers as they are in the cycle of the write.
   The staging registers keep their values and can be reused.
-- A read of STATUS_POP in the cycle in which the engine pushes a status sees
-  the FIFO as it was before the push, so a read of an empty FIFO returns
-  zero and the new status stays for the next read.
+- STATUS_POP samples and pops the status FIFO in the cycle after the read
+  address handshake. A read of an empty FIFO returns zero and changes
+  nothing. A read in the cycle in which the engine pushes a status sees the
+  FIFO as it was before the push, so when the FIFO was empty the read
+  returns zero and the new status stays for the next read.
 - A pending bit set by the engine and cleared by software in the same cycle
   stays set.
+- A counter event in the cycle of a counter read's address handshake is left
+  out of that read and included in the next. COUNT_HI always holds the high
+  bits of the value whose low bits the counter read returned, also when the
+  counter wraps its low 32 bits before COUNT_HI is read.
 - A KICK_BOUND write takes effect at the next table insert.
 - An EXC_ACTION write applies to results formed after it. A header in flight
   during the write may get the old or the new action.
@@ -421,10 +512,10 @@ Reset
 -----
 
 The block has one clock domain and one reset. Reset clears every control
-register to its reset value, empties both FIFOs and the result queue, drops
-the headers in flight without results, sets G to 0 and empties both
-generations. After reset release the tables are initialized, ROWS_PER_WAY
-cycles with every RAM row written to zero. No port accepts a transfer while
+register to its reset value, clears the counters and COUNT_HI, empties both
+FIFOs and the result queue, drops the headers in flight without results,
+sets G to 0 and empties both generations. After reset release the tables
+are initialized, ROWS_PER_WAY cycles with every RAM row written to zero. No port accepts a transfer while
 the logic behind it is in reset: ``s_hdr_tready``, ``s_axil_awready``,
 ``s_axil_wready`` and ``s_axil_arready`` are low in reset, ``s_hdr_tready``
 stays low until the initialization has ended, and ``m_res_tvalid``,

@@ -33,6 +33,24 @@ package chn_frame_pkg;
   localparam logic [7:0] EXT_AUTH = 8'd51;
   localparam logic [7:0] EXT_DEST_OPTS = 8'd60;
 
+  // MUTATION OPERATORS
+  typedef enum int unsigned {
+    MUT_BIT_FLIP,
+    MUT_BYTE_OVERWRITE,
+    MUT_IPV4_TOTAL_LEN,
+    MUT_IPV4_IHL,
+    MUT_IPV6_PAYLOAD_LEN,
+    MUT_EXT_LEN,
+    MUT_NEXT_HEADER,
+    MUT_FRAG_OFFSET,
+    MUT_ETHER_TYPE,
+    MUT_TPID,
+    MUT_TRUNCATE,
+    MUT_GARBAGE
+  } mutation_e;
+
+  localparam int unsigned NUM_MUTATIONS = 12;
+
   function automatic bit is_ext_type(input logic [7:0] value);
     return value == EXT_HOP_BY_HOP || value == EXT_ROUTING || value == EXT_FRAGMENT ||
         value == EXT_AUTH || value == EXT_DEST_OPTS;
@@ -660,6 +678,210 @@ package chn_frame_pkg;
           endcase
         end
       endcase
+    endfunction
+
+    // MUTATION
+    // Each operator corrupts one field or region of the frame as it is now laid out, so operators
+    // can be stacked. The result is 0 when the frame has no such field.
+    local function void patch_word(input int unsigned at, input logic [15:0] value);
+      add_patch(at, 8'h00, value[15:8]);
+      add_patch(at + 1, 8'h00, value[7:0]);
+    endfunction
+
+    local function logic [7:0] random_next_header();
+      case ($urandom_range(0, 7))
+        0: return PROTO_TCP;
+        1: return PROTO_UDP;
+        2: return PROTO_ICMP;
+        3: return PROTO_ICMPV6;
+        4: return PROTO_NO_NEXT;
+        5, 6: return random_ext_type();
+        default: return 8'($urandom);
+      endcase
+    endfunction
+
+    local function int find_fragment_header();
+      for (int unsigned index = 0; index < ext_count && index < MAX_EXT_HEADERS; index++) begin
+        if (ext_type[index] == EXT_FRAGMENT) begin
+          return int'(index);
+        end
+      end
+      return -1;
+    endfunction
+
+    function bit mutate(input mutation_e kind);
+      int unsigned at;
+      int unsigned index;
+      int unsigned header_end;
+      int value;
+      int fragment;
+      logic [12:0] offset;
+      logic [15:0] field;
+      void'(layout_only());
+      header_end = l4_at + 8;
+      case (kind)
+
+        MUT_BIT_FLIP: begin
+          repeat ($urandom_range(1, 3)) begin
+            add_patch(random_header_byte(), 8'hFF, 8'(1 << $urandom_range(0, 7)));
+          end
+        end
+
+        MUT_BYTE_OVERWRITE: begin
+          repeat ($urandom_range(1, 3)) begin
+            add_patch(random_header_byte(), 8'h00, 8'($urandom));
+          end
+        end
+
+        // Cuts inside the upper-layer ports are favoured, the rest lands near the true length
+        MUT_IPV4_TOTAL_LEN: begin
+          if (!is_ipv4()) begin
+            return 1'b0;
+          end
+          if ($urandom_range(0, 2) == 0) begin
+            value = int'(l4_at) + int'($urandom_range(0, 4)) - int'(l3_at);
+          end else begin
+            value = random_length_near(layout_len - l3_at, 4 * int'(ihl) + 8);
+          end
+          patch_word(l3_at + 2, 16'(value));
+        end
+
+        MUT_IPV4_IHL: begin
+          if (!is_ipv4()) begin
+            return 1'b0;
+          end
+          add_patch(l3_at, 8'hF0, ($urandom_range(0, 1) == 0) ? 8'($urandom_range(0, 4)) :
+                                   8'($urandom_range(0, 15)));
+        end
+
+        MUT_IPV6_PAYLOAD_LEN: begin
+          if (!is_ipv6()) begin
+            return 1'b0;
+          end
+          if ($urandom_range(0, 2) == 0) begin
+            at = l4_at;
+            if (ext_count != 0 && $urandom_range(0, 1) == 0) begin
+              at = ext_at[$urandom_range(0, ext_count - 1)];
+            end
+            value = int'(at) + int'($urandom_range(0, 4)) - int'(l3_at + IPV6_FIXED_BYTES);
+          end else begin
+            value = random_length_near(layout_len - l3_at - IPV6_FIXED_BYTES, 96);
+          end
+          patch_word(l3_at + 4, 16'(value));
+        end
+
+        MUT_EXT_LEN: begin
+          if (!is_ipv6() || ext_count == 0) begin
+            return 1'b0;
+          end
+          index = $urandom_range(0, ext_count - 1);
+          case ($urandom_range(0, 2))
+            0: add_patch(ext_at[index] + 1, 8'h00, 8'($urandom));
+            1: add_patch(ext_at[index] + 1, 8'h00, 8'($urandom_range(0, 15)));
+            default: add_patch(ext_at[index] + 1, 8'hFF, 8'($urandom_range(1, 3)));
+          endcase
+        end
+
+        MUT_NEXT_HEADER: begin
+          if (is_ipv4()) begin
+            at = l3_at + 9;
+          end else if (is_ipv6()) begin
+            at = l3_at + 6;
+            if (ext_count != 0 && $urandom_range(0, 1) == 0) begin
+              at = ext_at[$urandom_range(0, ext_count - 1)];
+            end
+          end else begin
+            return 1'b0;
+          end
+          add_patch(at, 8'h00, random_next_header());
+        end
+
+        // Zero is drawn at times too, which clears an offset the seed already had
+        MUT_FRAG_OFFSET: begin
+          offset = ($urandom_range(0, 4) == 0) ? 13'h0 :
+              ($urandom_range(0, 1) == 0) ? 13'($urandom_range(1, 8)) : 13'($urandom);
+          if (is_ipv4()) begin
+            add_patch(l3_at + 6, 8'hE0, {3'b000, offset[12:8]});
+            add_patch(l3_at + 7, 8'h00, offset[7:0]);
+          end else if (is_ipv6()) begin
+            fragment = find_fragment_header();
+            if (fragment < 0) begin
+              if (ext_count < MAX_EXT_HEADERS - 1) begin
+                ext_count++;
+              end
+              fragment = $urandom_range(0, ext_count - 1);
+              ext_type[fragment] = EXT_FRAGMENT;
+              ext_frag_offset[fragment] = offset;
+            end else begin
+              at = ext_at[fragment] + 2;
+              add_patch(at, 8'h00, offset[12:5]);
+              add_patch(at + 1, 8'h07, {offset[4:0], 3'b000});
+            end
+          end else begin
+            return 1'b0;
+          end
+        end
+
+        MUT_ETHER_TYPE: begin
+          case ($urandom_range(0, 4))
+            0: field = is_ipv4() ? ETHERTYPE_IPV6 : ETHERTYPE_IPV4;
+            1: field = random_other_ether_type();
+            2: field = ($urandom_range(0, 1) != 0) ? TPID_CTAG : TPID_STAG;
+            3: field = ether_type ^ 16'(1 << $urandom_range(0, 15));
+            default: field = 16'($urandom);
+          endcase
+          patch_word(l3_at - 2, field);
+        end
+
+        MUT_TPID: begin
+          if (vlan_count == 0) begin
+            at = 12;
+          end else begin
+            at = 12 + 4 * $urandom_range(0, vlan_count - 1);
+          end
+          case ($urandom_range(0, 4))
+            0: field = TPID_CTAG;
+            1: field = TPID_STAG;
+            2: field = 16'h9100;
+            3: field = ($urandom_range(0, 1) != 0) ? ETHERTYPE_IPV4 : ETHERTYPE_IPV6;
+            default: field = 16'($urandom);
+          endcase
+          patch_word(at, field);
+        end
+
+        MUT_TRUNCATE: begin
+          if (built_len == 0) begin
+            return 1'b0;
+          end
+          if (header_end > built_len) begin
+            header_end = built_len;
+          end
+          frame_len = int'(($urandom_range(0, 1) == 0) ? $urandom_range(0, header_end - 1) :
+                                                          $urandom_range(0, built_len - 1));
+        end
+
+        // The whole window is replaced. Half the beats keep a plausible EtherType and version
+        // so that the parser gets past the Ethernet checks.
+        MUT_GARBAGE: begin
+          for (index = 0; index < WINDOW_BYTES; index++) begin
+            add_patch(index, 8'h00, 8'($urandom));
+          end
+          if ($urandom_range(0, 1) == 0) begin
+            at = 12 + 4 * $urandom_range(0, MAX_VALID_TAGS);
+            field = ($urandom_range(0, 1) != 0) ? ETHERTYPE_IPV6 : ETHERTYPE_IPV4;
+            patch_word(at, field);
+            add_patch(at + 2, 8'h0F, (field == ETHERTYPE_IPV6) ? 8'h60 : 8'h40);
+          end
+          case ($urandom_range(0, 2))
+            0: frame_len = int'($urandom_range(0, WINDOW_BYTES));
+            1: frame_len = int'($urandom_range(0, 300));
+            default: frame_len = int'($urandom_range(0, MAX_FRAME_BYTES));
+          endcase
+        end
+
+        default: return 1'b0;
+      endcase
+      return 1'b1;
     endfunction
 
   endclass

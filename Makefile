@@ -53,36 +53,41 @@ elab:
 
 # TESTS
 $(BUILD)/model_check/Vchn_ref_parse_check: $(MODEL_SRC) dv/tb/ext/chn_ext_cases_pkg.sv dv/tb/ext/chn_ref_parse_check.sv
+	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --top-module chn_ref_parse_check --Mdir $(@D) $^
 
 $(BUILD)/ext_tb/Vchn_ext_tb: $(EXT_RTL) $(MODEL_SRC) $(EXT_TB) dv/checkers/chn_key_extract_checker.sv
+	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --top-module chn_ext_tb --Mdir $(@D) $^
 
 $(BUILD)/eng_tb_%/Vchn_eng_tb: $(ENG_RTL) $(ENG_TB) dv/checkers/chn_update_engine_checker.sv
+	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --timescale 1ns/1ps --top-module chn_eng_tb \
 	  -GNUM_TABLES=$(word 1,$(subst _, ,$*)) -GROWS_PER_WAY=$(word 2,$(subst _, ,$*)) \
 	  -GOVERFLOW_ENTRIES=$(word 3,$(subst _, ,$*)) \
 	  --Mdir $(@D) $^
 
 $(BUILD)/top_tb_%/Vchn_tb_top: $(TOP_DEPS)
+	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --timescale 1ns/1ps --top-module chn_tb_top -Idv/tb/top \
 	  -GNUM_TABLES=$(word 1,$(subst _, ,$*)) -GROWS_PER_WAY=$(word 2,$(subst _, ,$*)) \
 	  -GOVERFLOW_ENTRIES=$(word 3,$(subst _, ,$*)) \
 	  --Mdir $(@D) -f $(RTL_F) -f $(SIM_F) $(wildcard dv/checkers/*.sv) $(MODEL_SRC) $(TOP_TB)
 
-# runs size:test:seed on the top-level testbench built at that size
-TOP_BINS := $(sort $(foreach run,$(TOP_TESTS),$(BUILD)/top_tb_$(word 1,$(subst :, ,$(run)))/Vchn_tb_top))
+# one log per size:test:seed run, so that make -j runs them side by side
+.SECONDEXPANSION:
+TOP_LOGS := $(foreach run,$(TOP_TESTS),$(BUILD)/top_runs/$(subst :,.,$(run)).log)
 
-test-top: $(TOP_BINS)
-	for run in $(TOP_TESTS); do \
-	  size=$${run%%:*}; rest=$${run#*:}; name=$${rest%%:*}; seed=$${rest##*:}; \
-	  log=$(BUILD)/top_tb_$$size/$$name.$$seed.log; \
-	  $(BUILD)/top_tb_$$size/Vchn_tb_top +TEST=$$name +SEED=$$seed \
-	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; status=$$?; \
-	  grep -q "^TEST $$name: PASS" $$log || status=1; \
-	  grep -h "^TEST \|(make test)" $$log; \
-	  if [ $$status -ne 0 ]; then echo "top test $$name seed $$seed ($$size) failed"; exit 1; fi; \
-	done
+$(BUILD)/top_runs/%.log: $(BUILD)/top_tb_$$(word 1,$$(subst ., ,$$*))/Vchn_tb_top
+	@mkdir -p $(@D)
+	@name=$(word 2,$(subst ., ,$*)); seed=$(word 3,$(subst ., ,$*)); \
+	  $< +TEST=$$name +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed > $@.tmp 2>&1; \
+	  status=$$?; grep -h "^TEST \|(make test)" $@.tmp; \
+	  if [ $$status -ne 0 ] || ! grep -q "^TEST $$name: PASS" $@.tmp; then \
+	    echo "top test $$name seed $$seed ($(word 1,$(subst ., ,$*))) failed, log $@.tmp"; exit 1; \
+	  fi; mv $@.tmp $@
+
+test-top: $(TOP_LOGS)
 
 test-model: $(BUILD)/model_check/Vchn_ref_parse_check
 	$<

@@ -9,7 +9,7 @@ VERILATOR := verilator
 VFLAGS := --binary --timing --assert -O2 -Wall -Wno-fatal -j $(JOBS)
 export TMPDIR := /tmp
 
-MODEL_SRC := dv/model/chn_ref_parse_pkg.sv dv/model/chn_frame_pkg.sv
+MODEL_SRC := dv/model/chn_ref_parse_pkg.sv dv/model/chn_frame_pkg.sv dv/model/chn_pcap_pkg.sv
 EXT_RTL := rtl/chn_acl_pkg.sv rtl/chn_ext_pkg.sv rtl/chn_ext_ip_header.sv \
 	rtl/chn_ext_walk_step.sv rtl/chn_key_extract.sv
 EXT_TB := dv/tb/ext/chn_ext_cases_pkg.sv dv/tb/ext/chn_ext_tb_pkg.sv \
@@ -32,7 +32,7 @@ TOP_TESTS ?= $(addprefix $(TOP_SIZE):,six_rule:1 six_rule:2 random_lookup:1 rand
 # engine testbench sizes: tables/rows/overflow entries
 ENG_SIZES ?= 4/32/16 16/128/64
 
-.PHONY: all lint elab test test-ext test-eng test-top test-model mutants model clean
+.PHONY: all lint elab test test-ext test-eng test-top test-model test-pcap mutants model clean
 
 all: lint elab test
 
@@ -95,7 +95,21 @@ test-eng: $(ENG_BINS)
 	  $$bin +TEST=all +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
 	done; done
 
-test: test-model test-ext test-eng test-top
+test: test-model test-ext test-eng test-top test-pcap
+
+# PCAP CASES
+# The captures must come back byte for byte from their generator before tshark and the parsing
+# model are compared on them.
+PCAP_CASES := dv/tests/cases
+
+$(BUILD)/pcap_dump/Vchn_pcap_dump: dv/model/chn_ref_parse_pkg.sv dv/model/chn_pcap_pkg.sv dv/tb/pcap/chn_pcap_dump.sv
+	$(VERILATOR) $(VFLAGS) --top-module chn_pcap_dump --Mdir $(@D) $^
+
+test-pcap: $(BUILD)/pcap_dump/Vchn_pcap_dump
+	rm -rf $(BUILD)/pcap_regen
+	python3 $(PCAP_CASES)/make_captures.py --out $(BUILD)/pcap_regen
+	diff -rq -x make_captures.py -x __pycache__ $(PCAP_CASES) $(BUILD)/pcap_regen
+	python3 scripts/tshark_check.py --cases $(PCAP_CASES) --dump $< --work $(BUILD)/pcap_check
 
 # MUTANTS (deliberate test bugs, each applied to a copy of the RTL)
 mutants:

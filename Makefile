@@ -27,7 +27,8 @@ TOP_TESTS ?= $(addprefix $(TOP_SIZE):,six_rule:1 six_rule:2 random_lookup:1 rand
 	random_lookup:3 random_lookup:4 random_lookup:5 commit_midflight:1 commit_midflight:2 \
 	commit_midflight:3 latency:1 latency:2 throughput:1 mapped_v4:1 ovf_not_duplicate:1 \
 	irq_status_level:1 cmd_fifo_full:1 csr_readback:1 set_tuple_reuse:1 kick_invariants:1 \
-	kick_invariants:2 update_corners:1 protocol_cases:1 fill_target:1 insert_rate_target:1) \
+	kick_invariants:2 update_corners:1 protocol_cases:1 fill_target:1 insert_rate_target:1 \
+	pcap_cases:1 pcap_cases:2) \
 	16_32_64:fill_target:1 16_256_64:fill_target:1
 # engine testbench sizes: tables/rows/overflow entries
 ENG_SIZES ?= 4/32/16 16/128/64

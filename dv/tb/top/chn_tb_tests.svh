@@ -5,6 +5,8 @@ class chn_tb_test;
   chn_tb_stimulus stimulus;
   chn_tb_header pool[$];
 
+  extern task pcap_cases();
+
   function new(chn_tb_env env);
     this.env = env;
     cpu = env.cpu;
@@ -28,6 +30,7 @@ class chn_tb_test;
       "cmd_fifo_full": cmd_fifo_full();
       "csr_readback": csr_readback();
       "set_tuple_reuse": set_tuple_reuse();
+      "pcap_cases": pcap_cases();
       default: chn_tb_report::error({"unknown test ", name});
     endcase
     env.finish();

@@ -104,6 +104,7 @@ test: test-model test-ext test-eng test-top test-pcap
 PCAP_CASES := dv/tests/cases
 
 $(BUILD)/pcap_dump/Vchn_pcap_dump: dv/model/chn_ref_parse_pkg.sv dv/model/chn_pcap_pkg.sv dv/tb/pcap/chn_pcap_dump.sv
+	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --top-module chn_pcap_dump --Mdir $(@D) $^
 
 test-pcap: $(BUILD)/pcap_dump/Vchn_pcap_dump

@@ -9,7 +9,7 @@ VERILATOR := verilator
 VFLAGS := --binary --timing --assert -O2 -Wall -Wno-fatal -j $(JOBS)
 export TMPDIR := /tmp
 
-MODEL_SRC := dv/model/chn_ref_parse_pkg.sv dv/model/chn_frame_pkg.sv
+MODEL_SRC := dv/model/chn_ref_parse_pkg.sv dv/model/chn_frame_pkg.sv dv/model/chn_pcap_pkg.sv
 EXT_RTL := rtl/chn_acl_pkg.sv rtl/chn_ext_pkg.sv rtl/chn_ext_ip_header.sv \
 	rtl/chn_ext_walk_step.sv rtl/chn_key_extract.sv
 EXT_TB := dv/tb/ext/chn_ext_cases_pkg.sv dv/tb/ext/chn_ext_tb_pkg.sv \
@@ -29,12 +29,13 @@ TOP_TESTS ?= $(addprefix $(TOP_SIZE):,six_rule:1 six_rule:2 random_lookup:1 rand
 	irq_status_level:1 cmd_fifo_full:1 csr_readback:1 set_tuple_reuse:1 kick_invariants:1 \
 	kick_invariants:2 update_corners:1 protocol_cases:1 fill_target:1 insert_rate_target:1 \
 	exc_actions:1 exc_actions:2 mutation_campaign:1 mutation_campaign:2 mutation_campaign:3 \
-	mutation_campaign:4) \
+	mutation_campaign:4 pcap_cases:1 pcap_cases:2) \
 	16_32_64:fill_target:1 16_256_64:fill_target:1
 # engine testbench sizes: tables/rows/overflow entries
 ENG_SIZES ?= 4/32/16 16/128/64
 
-.PHONY: all lint elab test test-ext test-eng test-top test-model test-regs mutants model clean
+.PHONY: all lint elab test test-ext test-eng test-top test-model test-regs test-pcap mutants model \
+	clean
 
 all: lint elab test
 
@@ -125,7 +126,22 @@ test-regs: $(REGS_DIR)/Vchn_regs_dump $(REGS_DIR)/chn_regs_dump_c
 	diff $(REGS_DIR)/package.txt $(REGS_DIR)/header.txt
 	echo "test-regs: $$(wc -l < $(REGS_DIR)/header.txt) constants agree"
 
-test: test-regs test-model test-ext test-eng test-top
+test: test-regs test-model test-ext test-eng test-top test-pcap
+
+# PCAP CASES
+# The captures must come back byte for byte from their generator before tshark and the parsing
+# model are compared on them.
+PCAP_CASES := dv/tests/cases
+
+$(BUILD)/pcap_dump/Vchn_pcap_dump: dv/model/chn_ref_parse_pkg.sv dv/model/chn_pcap_pkg.sv dv/tb/pcap/chn_pcap_dump.sv
+	mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS) --top-module chn_pcap_dump --Mdir $(@D) $^
+
+test-pcap: $(BUILD)/pcap_dump/Vchn_pcap_dump
+	rm -rf $(BUILD)/pcap_regen
+	python3 $(PCAP_CASES)/make_captures.py --out $(BUILD)/pcap_regen
+	diff -rq -x make_captures.py -x __pycache__ $(PCAP_CASES) $(BUILD)/pcap_regen
+	python3 scripts/tshark_check.py --cases $(PCAP_CASES) --dump $< --work $(BUILD)/pcap_check
 
 # MUTANTS (deliberate test bugs, each applied to a copy of the RTL)
 mutants:

@@ -10,6 +10,7 @@ package chn_tb_pkg;
   `include "chn_tb_env.svh"
   `include "chn_tb_tests.svh"
   `include "chn_tb_tests_update.svh"
+  `include "chn_tb_tests_pcap.svh"
   `include "chn_tb_tests_exc.svh"
 
 endpackage

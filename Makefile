@@ -110,6 +110,7 @@ REGS_DIR := $(BUILD)/regs
 REGS_HEADER := include/chn_acl_regs.h
 
 $(REGS_DIR)/Vchn_regs_dump: rtl/chn_acl_pkg.sv dv/regs/chn_regs_dump.sv
+	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --top-module chn_regs_dump --Mdir $(@D) $^
 
 $(REGS_DIR)/chn_regs_dump_c: $(REGS_HEADER) dv/regs/chn_regs_dump.c

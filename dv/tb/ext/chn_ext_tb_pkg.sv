@@ -3,6 +3,8 @@ package chn_ext_tb_pkg;
   import chn_frame_pkg::*;
   import chn_ref_parse_pkg::*;
   import chn_ext_cases_pkg::*;
+  import chn_pcap_pkg::chn_pcap_packet;
+  import chn_pcap_pkg::chn_pcap_load;
 
   localparam int unsigned EXT_LATENCY = 15;
   localparam int unsigned USER_WIDTH = 26;
@@ -265,6 +267,31 @@ package chn_ext_tb_pkg;
       drain();
     endtask
 
+    // Every packet of the Scapy captures, expected values from the parsing model
+    task run_pcap(input string folder);
+      chn_pcap_packet packets[$];
+      chn_frame frame;
+      chn_ext_item item;
+      logic [PORT_WIDTH-1:0] port;
+      string error;
+      error = chn_pcap_load(folder, packets);
+      if (error != "" || packets.size() == 0) begin
+        scoreboard.failed++;
+        $display("FAIL: captures in %s not loaded: %s", folder, error);
+        return;
+      end
+      frame = new();
+      foreach (packets[index]) begin
+        port = PORT_WIDTH'($urandom);
+        item = new(packets[index].name, frame, port, $urandom_range(0, 1) == 1);
+        item.data = packets[index].data;
+        item.pkt_len = packets[index].pkt_len;
+        item.expected = ref_parse(item.data, item.pkt_len, item.in_port);
+        driver.send(item, random_gap());
+      end
+      drain();
+    endtask
+
     // A burst cut by a reset must leave no output behind.
     task run_reset_in_flight();
       chn_frame frame;
@@ -312,6 +339,8 @@ package chn_ext_tb_pkg;
       run_directed(1'b0);
       run_directed(1'b1);
       print_summary("directed");
+      run_pcap("dv/tests/cases");
+      print_summary("captures");
       run_random(valid_count, 1'b0);
       print_summary("valid");
       run_random(corrupt_count, 1'b1);

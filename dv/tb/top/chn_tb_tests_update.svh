@@ -33,15 +33,30 @@ class chn_tb_update_test extends chn_tb_test;
     env.scoreboard = fast;
   endfunction
 
+  virtual function bit owns(string name);
+    case (name)
+      "kick_invariants", "update_corners", "protocol_cases", "fill_target", "insert_rate_target":
+      return 1'b1;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  virtual task run_owned(string name);
+    case (name)
+      "kick_invariants": kick_invariants();
+      "update_corners": update_corners();
+      "protocol_cases": protocol_cases();
+      "fill_target": fill_target();
+      default: insert_rate_target();
+    endcase
+  endtask
+
   task run(string name);
     longint unsigned start_cycle;
-    case (name)
-      "kick_invariants", "update_corners", "protocol_cases", "fill_target", "insert_rate_target": ;
-      default: begin
-        super.run(name);
-        return;
-      end
-    endcase
+    if (!owns(name)) begin
+      super.run(name);
+      return;
+    end
     env.test_name = name;
     replace_env();
     env.reset();
@@ -56,13 +71,7 @@ class chn_tb_update_test extends chn_tb_test;
       misses.push_back(flows.random_flow());
     end
     start_cycle = env.vif.cycle;
-    case (name)
-      "kick_invariants": kick_invariants();
-      "update_corners": update_corners();
-      "protocol_cases": protocol_cases();
-      "fill_target": fill_target();
-      default: insert_rate_target();
-    endcase
+    run_owned(name);
     $display(
         "%s: %0d cycles, %0d results checked (%0d against the linear model), %0d probes, %0d inserts with a first victim",
         name, env.vif.cycle - start_cycle, fast.checked, fast.cross_checks, probes,
@@ -1112,31 +1121,117 @@ class chn_tb_update_test extends chn_tb_test;
   endtask
 
   // INSERT RATE TARGET
+  // Commands offered on a fixed schedule, with the cycles of their push and of their status
+  // read, and the headers accepted when the status was read.
+  chn_tb_cmd offered[$];
+  longint unsigned offered_push[$];
+  longint unsigned offered_done[$];
+  int unsigned offered_headers[$];
+  int unsigned stamped = 0;
+  bit collecting = 1'b0;
+  int unsigned peak_cmd_level = 0;
+
+  task automatic read_levels(output int unsigned cmd_level, output int unsigned status_level);
+    logic [3:0] cmd_field;
+    logic [4:0] status_field;
+    cpu.read_state(cmd_field, status_field);
+    cmd_level = 32'(cmd_field);
+    status_level = 32'(status_field);
+    if (cmd_level > peak_cmd_level) begin
+      peak_cmd_level = cmd_level;
+    end
+  endtask
+
+  task automatic read_cmd_level(output int unsigned level);
+    int unsigned status_level;
+    read_levels(level, status_level);
+  endtask
+
+  // Pushes at once. A full command FIFO refuses the offer, which fails the test.
+  task automatic offer(chn_tb_cmd cmd);
+    int unsigned level;
+    read_cmd_level(level);
+    if (level >= CMD_FIFO_DEPTH) begin
+      check(0, $sformatf("offer refused with the command FIFO full: %s", cmd.text()));
+      return;
+    end
+    cpu.stage_and_push(cmd, RESP_OKAY);
+    mine.push_back(cmd);
+    offered.push_back(cmd);
+    offered_push.push_back(env.vif.cycle);
+    offered_done.push_back(0);
+    offered_headers.push_back(0);
+    read_cmd_level(level);
+  endtask
+
+  // Reads statuses as soon as STATE shows one, so a status is seen a few cycles after its push.
+  task automatic collect_offered();
+    int unsigned cmd_level;
+    int unsigned status_level;
+    bit got;
+    while (collecting) begin
+      read_levels(cmd_level, status_level);
+      if (status_level == 0) begin
+        env.wait_cycles(2);
+        continue;
+      end
+      cpu.collect(got);
+      while (stamped < offered.size() && offered[stamped].done) begin
+        offered_done[stamped] = env.vif.cycle;
+        offered_headers[stamped] = env.source.accepted;
+        stamped++;
+      end
+    end
+  endtask
+
+  function string fraction(longint unsigned numerator, longint unsigned denominator,
+                           int unsigned digits);
+    longint unsigned scale = 1;
+    string decimals;
+    repeat (digits) scale *= 10;
+    decimals = $sformatf("%0d", (numerator * scale / denominator) % scale);
+    while (decimals.len() < int'(digits)) begin
+      decimals = {"0", decimals};
+    end
+    return $sformatf("%0d.%s", numerator / denominator, decimals);
+  endfunction
+
   task automatic insert_rate_target();
     int unsigned load = 85;
-    int unsigned batches = 10;
-    int unsigned window = 600_000;
+    int unsigned offers = 100;
     int unsigned period = 6000;
+    int unsigned commit_every = 10;
     int unsigned placed;
     chn_tb_cmd failed;
     chn_tb_cmd cmd;
     key_t value;
     bit found;
     key_t values[$];
+    int unsigned table_num;
+    int unsigned quarter;
+    int unsigned quarter_level[4];
+    int unsigned quarter_backlog[4];
+    int unsigned backlog_sum[4];
+    int unsigned backlog_max[4];
+    int unsigned backlog_samples[4];
+    int inserts[$];  // positions of the inserts in offered
     longint unsigned window_start;
+    longint unsigned schedule_end;
     longint unsigned window_end;
-    longint unsigned accepted_start;
+    int unsigned accepted_start;
+    int unsigned accepted_end;
     longint unsigned probes_start;
-    longint unsigned insert_probes = 0;
-    longint unsigned probe_mark;
     longint unsigned headers;
-    int unsigned inserts = 0;
+    longint unsigned insert_time;
+    longint unsigned total_time = 0;
+    longint unsigned longest = 0;
+    longint unsigned latest_push = 0;
     int unsigned ok_inserts = 0;
     int unsigned completed = 0;
-    longint unsigned latency;
-    longint unsigned max_latency = 0;
-    int unsigned table_num;
-    void'($value$plusargs("WINDOW=%d", window));
+    void'($value$plusargs("OFFERS=%d", offers));
+    if (offers < 4) begin
+      offers = 4;
+    end
     cpu.wait_init();
     env.source.gap_permille = 0;
     env.sink.stall_permille = 0;
@@ -1172,68 +1267,121 @@ class chn_tb_update_test extends chn_tb_test;
     start_traffic();
     env.wait_cycles(1000);
 
+    // One insert per period, each with a delete in its table to hold the load, and a commit
+    // every commit_every periods
+    foreach (backlog_sum[index]) begin
+      backlog_sum[index] = 0;
+      backlog_max[index] = 0;
+      backlog_samples[index] = 0;
+    end
+    collecting = 1'b1;
+    fork
+      collect_offered();
+    join_none
     window_start   = env.vif.cycle;
     accepted_start = env.source.accepted;
     probes_start   = probes;
-    for (int unsigned slot = 0; slot * period < window; slot++) begin
+    peak_cmd_level = 0;
+    for (int unsigned slot = 0; slot < offers; slot++) begin
       while (env.vif.cycle < window_start + slot * period) begin
         env.wait_cycles(1);
       end
+      quarter = slot * 4 / offers;
+      if (slot != 0 && quarter != (slot - 1) * 4 / offers) begin
+        read_cmd_level(quarter_level[quarter-1]);
+        quarter_backlog[quarter-1] = cpu.outstanding.size();
+      end
+      backlog_sum[quarter] += cpu.outstanding.size();
+      backlog_samples[quarter]++;
+      if (cpu.outstanding.size() > backlog_max[quarter]) begin
+        backlog_max[quarter] = cpu.outstanding.size();
+      end
+
       table_num = slot % env.num_tables;
       cmd = insert_cmd(table_num, flows.random_flow(), 1'b1);
-      probe_mark = probes;
-      latency = env.vif.cycle;
-      issue(cmd);
-      inserts++;
-      settle();
-      latency = env.vif.cycle - latency;
-      insert_probes += probes - probe_mark;
+      offer(cmd);
+      if (offered.size() != 0 && offered[$] == cmd) begin
+        inserts.push_back(offered.size() - 1);
+      end
+      if (env.vif.cycle - (window_start + slot * period) > latest_push) begin
+        latest_push = env.vif.cycle - (window_start + slot * period);
+      end
+      value = committed_resident(table_num, found);
+      if (found) begin
+        offer(delete_cmd(table_num, value, 1'b1));
+      end
+      if (slot % commit_every == commit_every - 1) begin
+        offer(command(OP_COMMIT));
+      end
+    end
+    schedule_end = window_start + offers * period;
+    while (env.vif.cycle < schedule_end) begin
+      env.wait_cycles(1);
+    end
+    accepted_end = env.source.accepted;
+    read_cmd_level(quarter_level[3]);
+    quarter_backlog[3] = cpu.outstanding.size();
+    while (stamped < offered.size()) begin
+      env.wait_cycles(1);
+    end
+    collecting = 1'b0;
+    window_end = schedule_end;
+    if (offered_done[$] > window_end) begin
+      window_end = offered_done[$];
+      accepted_end = offered_headers[$];
+    end
+    headers = accepted_end - accepted_start;
+    env.wait_cycles(8);
+    stop_traffic();
+    quiesce();
+
+    foreach (inserts[index]) begin
+      cmd = offered[inserts[index]];
       if (cmd.done) begin
         completed++;
+        insert_time = offered_done[inserts[index]] - offered_push[inserts[index]];
+        total_time += insert_time;
+        if (insert_time > longest) begin
+          longest = insert_time;
+        end
       end
       if (cmd.status.code == ST_OK) begin
         ok_inserts++;
       end
-      if (latency > max_latency) begin
-        max_latency = latency;
-      end
-      value = committed_resident(table_num, found);
-      if (found) begin
-        issue(delete_cmd(table_num, value, 1'b1));
-      end
-      if (slot % batches == batches - 1) begin
-        issue(command(OP_COMMIT));
-      end
-      settle();
     end
-    while (env.vif.cycle < window_start + window) begin
-      env.wait_cycles(1);
-    end
-    window_end = env.vif.cycle;
-    headers = env.source.accepted - accepted_start;
-    stop_traffic();
-    quiesce();
+    $display(
+        "insert_rate_target: %0d inserts offered, one per %0d cycles, to tables at %0d%% load, %0d pushed and %0d completed (%0d OK), with a delete each and a commit every %0d periods (make test)",
+        offers, period, load, inserts.size(), completed, ok_inserts, commit_every);
+    $display(
+        "insert_rate_target: insert time from push to status read, mean %s cycles, longest %0d cycles; pushes at most %0d cycles into their period (make test)",
+        fraction(total_time, completed == 0 ? 1 : completed, 1), longest, latest_push);
+    $display(
+        "insert_rate_target: window %0d cycles, the schedule of %0d periods and %0d cycles more to the last status, %s inserts completed per %0d cycles (make test)",
+        window_end - window_start, offers, window_end - schedule_end, fraction(
+        completed * period, window_end - window_start, 3), period);
+    $display(
+        "insert_rate_target: %0d headers accepted in the window, %s headers per cycle, target 595/600 = 0.9917 (make test)",
+        headers, fraction(headers, window_end - window_start, 4));
+    $display(
+        "insert_rate_target: command FIFO peak level %0d of %0d; at the quarter ends FIFO levels %0d/%0d/%0d/%0d and backlogs %0d/%0d/%0d/%0d commands (make test)",
+        peak_cmd_level, CMD_FIFO_DEPTH, quarter_level[0], quarter_level[1], quarter_level[2],
+        quarter_level[3], quarter_backlog[0], quarter_backlog[1], quarter_backlog[2],
+        quarter_backlog[3]);
+    $display(
+        "insert_rate_target: backlog before each offer, mean per quarter %s/%s/%s/%s, largest %0d/%0d/%0d/%0d; %0d probes in the window (make test)",
+        fraction(backlog_sum[0], backlog_samples[0], 2), fraction(backlog_sum[1],
+                                                                  backlog_samples[1], 2),
+        fraction(backlog_sum[2], backlog_samples[2], 2), fraction(backlog_sum[3],
+                                                                  backlog_samples[3], 2),
+        backlog_max[0], backlog_max[1], backlog_max[2], backlog_max[3], probes - probes_start);
 
-    $display(
-        "insert_rate_target: window %0d cycles, %0d headers accepted, %0d.%04d headers per cycle, target 595/600 = 0.9917 (make test)",
-        window_end - window_start, headers, headers / (window_end - window_start),
-        (headers * 10000 / (window_end - window_start)) % 10000);
-    $display(
-        "insert_rate_target: %0d inserts pushed, %0d completed, %0d OK, %0d.%02d inserts per %0d cycles, longest insert %0d cycles from push to status read (make test)",
-        inserts, completed, ok_inserts, completed * period / (window_end - window_start),
-        (completed * period * 100 / (window_end - window_start)) % 100, period, max_latency);
-    $display(
-        "insert_rate_target: %0d probes during inserts, %0d.%02d probes per insert, %0d probes in the window (make test)",
-        insert_probes, insert_probes / inserts, (insert_probes * 100 / inserts) % 100,
-        probes - probes_start);
+    check(completed == inserts.size() && inserts.size() == offers, $sformatf(
+          "%0d of %0d offered inserts completed", completed, offers));
     check(headers * 600 >= (window_end - window_start) * 595, $sformatf(
           "%0d headers in %0d cycles is below 595/600", headers, window_end - window_start));
-    check(completed == inserts, $sformatf("%0d of %0d inserts completed", completed, inserts));
-    check(completed * period >= window, $sformatf(
-          "%0d inserts in %0d cycles is below one per %0d cycles",
-          completed,
-          window_end - window_start,
-          period
-          ));
+
+    // The backlog grows when the last quarter's mean is a whole command above the first's
+    check(backlog_sum[3] * backlog_samples[0] < (backlog_sum[0] + backlog_samples[0]) *
+              backlog_samples[3], "the command backlog grew over the run");
   endtask
 endclass

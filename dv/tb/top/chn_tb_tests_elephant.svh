@@ -1,0 +1,376 @@
+typedef logic [KEY_W+16+14-1:0] entry_content_t;  // masked value, priority, rule index
+
+class chn_tb_elephant_test extends chn_tb_update_test;
+  localparam int unsigned ELEPHANT_PRIORITY = 65535;
+  localparam int unsigned ELEPHANT_INDEX = 16001;
+  localparam int unsigned BACKUP_PRIORITY = 1;
+  localparam int unsigned BACKUP_INDEX = 16002;
+
+  // ELEPHANT
+  int unsigned elephant_table = 0;
+  flow_t elephant;
+  key_t elephant_value;
+  int elephant_bucket = -1;
+  entry_content_t elephant_content;
+  bit elephant_buckets[MAX_TABLES][int];  // buckets the elephant's lookups read
+  bit neighbours[key_t];  // values seen in the elephant's bucket, the elephant's own left out
+
+  // ENGINE WRITES
+  bit running = 1'b0;  // elephant headers back to back
+  bit written[MAX_TABLES][entry_content_t];
+  int unsigned entry_writes = 0;
+  int unsigned moves = 0;
+  int unsigned elephant_moves = 0;
+  int unsigned row_writes = 0;
+  int unsigned sync_row_writes = 0;
+
+  // COMMANDS DRIVEN
+  int unsigned inserts = 0;
+  int unsigned reinserts = 0;
+  int unsigned deletes = 0;
+  int unsigned commits = 0;
+  int unsigned bucket_statuses = 0;
+
+  function new(chn_tb_env env);
+    super.new(env);
+  endfunction
+
+  virtual function bit owns(string name);
+    return name == "elephant_kicks" || super.owns(name);
+  endfunction
+
+  virtual task run_owned(string name);
+    if (name == "elephant_kicks") begin
+      elephant_kicks();
+    end else begin
+      super.run_owned(name);
+    end
+  endtask
+
+  // ENGINE WRITE MONITOR
+  function bit elephant_row(logic [7:0] row);
+    int bucket;
+    for (int unsigned table_num = 0; table_num < MAX_TABLES; table_num++) begin
+      if (elephant_buckets[table_num].first(bucket)) begin
+        do begin
+          if (bucket % int'(env.rows_per_way) == int'(row)) begin
+            return 1'b1;
+          end
+        end while (elephant_buckets[table_num].next(bucket));
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // An entry written a second time is a cuckoo copy, because every insert of this test writes
+  // a value and rule index pair of its own.
+  task write_monitor();
+    chn_acl_pkg::chn_tbl_wr_t write;
+    entry_content_t content;
+    int bucket;
+    bit copy;
+    forever begin
+      @(negedge env.vif.clk);
+      write = chn_tb_top.u_dut.eng_tbl_wr;
+      if (write.en !== 1'b1) begin
+        continue;
+      end
+      bucket = int'(write.way) * int'(env.rows_per_way) + int'(write.row);
+      if (running && write.sync && elephant_row(write.row)) begin
+        sync_row_writes++;
+      end
+      if (running && !write.sync && elephant_buckets[write.table_id].exists(bucket)) begin
+        row_writes++;
+      end
+      if (write.sync || !write.entry_en) begin
+        continue;
+      end
+
+      // Entry writes
+      content = {write.entry.key, write.entry.prio, write.entry.rule};
+      copy = write.valid_en == 2'b11 && written[write.table_id].exists(content);
+      written[write.table_id][content] = 1'b1;
+      if (32'(write.table_id) == elephant_table && content == elephant_content) begin
+        elephant_buckets[elephant_table][bucket] = 1'b1;
+      end
+      if (!running) begin
+        continue;
+      end
+      entry_writes++;
+      if (copy) begin
+        moves++;
+        if (32'(write.table_id) == elephant_table && content == elephant_content) begin
+          elephant_moves++;
+        end
+      end
+    end
+  endtask
+
+  // HELPERS
+  function void note_bucket(int unsigned table_num, chn_tb_cmd cmd);
+    if (cmd.done && cmd.status.code == ST_OK) begin
+      elephant_buckets[table_num][slots.bucket_of(slots.slot_of(cmd.status))] = 1'b1;
+    end
+  endfunction
+
+  // A spilled insert is deleted again so that the overflow never fills.
+  task automatic take_back(chn_tb_cmd cmd);
+    if (cmd.status.code == ST_SPILLED) begin
+      issue(delete_cmd(32'(cmd.table_num), cmd.key & desc_mask(model.table_desc[cmd.table_num])));
+      if (running) begin
+        deletes++;
+      end
+    end
+  endtask
+
+  task automatic top_up(int unsigned table_num, int unsigned target);
+    chn_tb_cmd batch[$];
+    int unsigned refused = 0;
+    while (slots.count[table_num] < target && refused < 16) begin
+      batch.delete();
+      repeat (8) begin
+        batch.push_back(insert_cmd(table_num, flows.random_flow()));
+        issue(batch[$]);
+      end
+      settle();
+      foreach (batch[index]) begin
+        if (batch[index].status.code != ST_OK) begin
+          refused++;
+          take_back(batch[index]);
+        end
+      end
+    end
+    settle();
+    check(slots.count[table_num] >= target, $sformatf(
+          "table %0d holds %0d rules, %0d wanted", table_num, slots.count[table_num], target));
+  endtask
+
+  // A committed rule of the table that is neither the elephant's nor in avoid
+  function key_t other_resident(int unsigned table_num, ref bit avoid[key_t], output bit found);
+    key_t value;
+    for (int attempt = 0; attempt < 16; attempt++) begin
+      value = committed_resident(table_num, found);
+      if (found && !avoid.exists(value) &&
+          !(table_num == elephant_table && value == elephant_value)) begin
+        return value;
+      end
+    end
+    found = 1'b0;
+    return '0;
+  endfunction
+
+  // ROUNDS UNDER THE ELEPHANT
+  function bit in_elephant_bucket(key_t value);
+    return slots.where[elephant_table].exists(value) && slots.where[elephant_table][value] >= 0 &&
+        slots.bucket_of(slots.where[elephant_table][value]) == elephant_bucket;
+  endfunction
+
+  // Deletes each committed neighbour inside (or outside) the elephant's bucket and puts it
+  // back at once with a new rule index.
+  task automatic cycle_neighbours(bit in_bucket, ref chn_tb_cmd round_cmds[$]);
+    chn_tb_cmd cmd;
+    int position;
+    foreach (neighbours[value]) begin
+      position = model.committed[$].find_table(elephant_table, value);
+      if (position < 0 || model.pending.find_table(elephant_table, value) < 0 ||
+          in_elephant_bucket(value) != in_bucket) begin
+        continue;
+      end
+      cmd = delete_cmd(elephant_table, value);
+      issue(cmd);
+      round_cmds.push_back(cmd);
+      cmd = insert_cmd(elephant_table, flow_of[elephant_table][value], 1'b0, -1,
+                       32'(model.committed[$].rules[position].rule_index) % 16000 + 1);
+      issue(cmd);
+      round_cmds.push_back(cmd);
+      deletes++;
+      inserts++;
+      reinserts++;
+    end
+  endtask
+
+  task automatic finish_round(ref chn_tb_cmd round_cmds[$]);
+    chn_tb_cmd cmd;
+    issue(command(OP_COMMIT));
+    commits++;
+    settle();
+    foreach (round_cmds[index]) begin
+      cmd = round_cmds[index];
+      if (cmd.status.code == ST_OK && !cmd.status.overflow &&
+          slots.bucket_of(slots.slot_of(cmd.status)) == elephant_bucket) begin
+        bucket_statuses++;
+        neighbours[cmd.key & desc_mask(model.table_desc[elephant_table])] = 1'b1;
+      end
+      if (cmd.opcode == OP_TABLE_INSERT) begin
+        take_back(cmd);
+      end
+    end
+    round_cmds.delete();
+  endtask
+
+  // The neighbours in the elephant's bucket are deleted and put back first. Their old slots
+  // stay held until the commit, so the bucket is full and each of these inserts has to kick.
+  // After the commit the neighbours that were kicked elsewhere are put back the same way, and
+  // they refill the slots the commit freed in the elephant's bucket.
+  task automatic churn(int unsigned rounds, int unsigned fresh);
+    chn_tb_cmd round_cmds[$];
+    chn_tb_cmd cmd;
+    bit avoid[key_t];
+    key_t value;
+    bit found;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      cycle_neighbours(1'b1, round_cmds);
+
+      // Fresh rules, and as many committed ones taken out
+      avoid = neighbours;
+      repeat (fresh) begin
+        cmd = insert_cmd(elephant_table, flows.random_flow());
+        issue(cmd);
+        round_cmds.push_back(cmd);
+        inserts++;
+        value = other_resident(elephant_table, avoid, found);
+        if (found) begin
+          cmd = delete_cmd(elephant_table, value);
+          issue(cmd);
+          round_cmds.push_back(cmd);
+          avoid[value] = 1'b1;
+          deletes++;
+        end
+      end
+      finish_round(round_cmds);
+
+      cycle_neighbours(1'b0, round_cmds);
+      finish_round(round_cmds);
+    end
+  endtask
+
+  // COLLISION CHECK
+  function void check_collisions();
+    check(row_writes + sync_row_writes != 0, "no engine write met a row the elephant reads");
+  endfunction
+
+  // ELEPHANT FLOW THROUGH KICK PATHS
+  task automatic elephant_kicks();
+    int unsigned load = 92;
+    int unsigned rounds = 24;
+    int unsigned fresh = 3;
+    int unsigned placed;
+    int unsigned target;
+    chn_tb_cmd failed;
+    chn_tb_cmd cmd;
+    chn_tb_cmd backup;
+    key_t residents[$];
+    int unsigned accepted_start;
+    int unsigned accepted_ready;
+    int unsigned headers;
+    int unsigned first_victims_start;
+    void'($value$plusargs("LOAD=%d", load));
+    void'($value$plusargs("ROUNDS=%d", rounds));
+    env.source.gap_permille = 0;
+    env.sink.stall_permille = 0;
+    cpu.wait_init();
+    fork
+      write_monitor();
+    join_none
+    for (int unsigned table_num = 0; table_num < env.num_tables; table_num++) begin
+      issue(command(OP_SET_TUPLE, table_num, '0, flows.wide_desc()));
+    end
+    settle();
+
+    // Elephant rule, and a lower-priority rule for the same key in a second table
+    set_kick_bound(0);
+    elephant = flows.random_flow();
+    elephant_value = value_of(elephant_table, elephant);
+    elephant_content = {elephant_value, 16'(ELEPHANT_PRIORITY), 14'(ELEPHANT_INDEX)};
+    cmd = insert_cmd(elephant_table, elephant, 1'b0, ELEPHANT_PRIORITY, ELEPHANT_INDEX);
+    issue(cmd);
+    backup = insert_cmd(1, elephant, 1'b0, BACKUP_PRIORITY, BACKUP_INDEX);
+    issue(backup);
+    settle();
+    expect_code(cmd, ST_OK);
+    expect_code(backup, ST_OK);
+    if (cmd.status.code != ST_OK) begin
+      quiesce();
+      return;
+    end
+    elephant_bucket = slots.bucket_of(slots.slot_of(cmd.status));
+    note_bucket(elephant_table, cmd);
+    note_bucket(1, backup);
+
+    // Neighbours placed with no moves, so every status gives a rule's own bucket
+    fill_until_fail(elephant_table, 1'b0, capacity(), placed, failed);
+    if (failed != null) begin
+      take_back(failed);
+    end
+    settle();
+    residents.delete();
+    slots.residents(elephant_table, elephant_bucket, residents);
+    chn_tb_report::note($sformatf(
+                        "elephant_kicks: %0d rules placed with KICK_BOUND 0, %0d of them in the elephant's bucket",
+                        placed,
+                        residents.size() - 1
+                        ));
+
+    // Near the limit with moves allowed, and the other tables half full
+    set_kick_bound(KICK_BOUND_RESET);
+    target = capacity() * load / 100;
+    top_up(elephant_table, target);
+    for (int unsigned table_num = 1; table_num < env.num_tables; table_num++) begin
+      top_up(table_num, capacity() / 2);
+    end
+    commit_now();
+    residents.delete();
+    slots.residents(elephant_table, elephant_bucket, residents);
+    foreach (residents[index]) begin
+      if (residents[index] != elephant_value) begin
+        neighbours[residents[index]] = 1'b1;
+      end
+    end
+    $display(
+        "elephant_kicks: table %0d holds %0d of %0d rules, the elephant's bucket (way %0d, row %0d) holds %0d of %0d",
+        elephant_table, slots.count[elephant_table], capacity(),
+        elephant_bucket / int'(env.rows_per_way), elephant_bucket % int'(env.rows_per_way),
+        slots.filled(elephant_table, elephant_bucket), SLOTS_PER_ROW);
+
+    // Elephant with the sink always ready, then stalled at random
+    first_victims_start = slots.first_victims;
+    accepted_start = env.source.accepted;
+    directed_traffic('{elephant}, '{"elephant"});
+    running = 1'b1;
+    churn(rounds / 2, fresh);
+    accepted_ready = env.source.accepted - accepted_start;
+    env.sink.stall_permille = 300;
+    churn(rounds - rounds / 2, fresh);
+    running = 1'b0;
+    stop_traffic();
+    env.sink.stall_permille = 0;
+    drain();
+    headers = env.source.accepted - accepted_start;
+
+    $display(
+        "elephant_kicks: %0d elephant headers (%0d with the sink ready), %0d hit the elephant's rule, %0d mismatches (make test)",
+        headers, accepted_ready, tally("elephant", ELEPHANT_INDEX), headers - tally_total(
+        "elephant"));
+    $display(
+        "elephant_kicks: %0d inserts (%0d neighbours put back), %0d deletes, %0d commits, %0d statuses in the elephant's bucket, %0d inserts with a first victim (make test)",
+        inserts, reinserts, deletes, commits, bucket_statuses,
+        slots.first_victims - first_victims_start);
+    $display(
+        "elephant_kicks: %0d entry writes, %0d cuckoo moves, %0d of the elephant's rule, %0d writes and %0d sync writes to its rows while it ran (make test)",
+        entry_writes, moves, elephant_moves, row_writes, sync_row_writes);
+    check(headers != 0 && tally("elephant", ELEPHANT_INDEX) == headers, $sformatf(
+          "%0d of %0d elephant headers hit the elephant's rule",
+          tally(
+              "elephant", ELEPHANT_INDEX
+          ),
+          headers
+          ));
+    check(elephant_moves != 0, "no kick path moved the elephant's rule");
+    check(bucket_statuses != 0, "no command wrote the elephant's bucket");
+    check_collisions();
+
+    // Every rule of the table after the moves
+    sweep_and_check(elephant_table, "sweep");
+    quiesce();
+  endtask
+endclass

@@ -29,8 +29,8 @@ TOP_TESTS ?= $(addprefix $(TOP_SIZE):,six_rule:1 six_rule:2 random_lookup:1 rand
 	irq_status_level:1 cmd_fifo_full:1 csr_readback:1 set_tuple_reuse:1 kick_invariants:1 \
 	kick_invariants:2 update_corners:1 protocol_cases:1 fill_target:1 insert_rate_target:1 \
 	exc_actions:1 exc_actions:2 mutation_campaign:1 mutation_campaign:2 mutation_campaign:3 \
-	mutation_campaign:4 pcap_cases:1 pcap_cases:2) \
-	16_32_64:fill_target:1 16_256_64:fill_target:1
+	mutation_campaign:4 pcap_cases:1 pcap_cases:2 insert_rate_target:2) \
+	16_32_64:fill_target:1 16_256_64:fill_target:1 4_32_16:elephant_kicks:1 4_32_16:elephant_kicks:2
 # engine testbench sizes: tables/rows/overflow entries
 ENG_SIZES ?= 4/32/16 16/128/64
 

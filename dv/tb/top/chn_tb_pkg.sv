@@ -11,6 +11,7 @@ package chn_tb_pkg;
   `include "chn_tb_tests.svh"
   `include "chn_tb_tests_update.svh"
   `include "chn_tb_tests_pcap.svh"
+  `include "chn_tb_tests_elephant.svh"
   `include "chn_tb_tests_exc.svh"
 
 endpackage

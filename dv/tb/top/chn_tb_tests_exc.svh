@@ -13,7 +13,7 @@ typedef struct {
   logic [2:0] exc_class;
 } exc_shape_t;
 
-class chn_tb_exc_test extends chn_tb_update_test;
+class chn_tb_exc_test extends chn_tb_elephant_test;
   mailbox #(chn_tb_header) checked_headers;
   mailbox #(chn_tb_result_item) checked_results;
   action_write_t action_writes[$];

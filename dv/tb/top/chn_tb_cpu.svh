@@ -10,6 +10,8 @@ class chn_tb_cpu;
   bit stage_known[STAGE_WORDS];
   int unsigned pushed = 0;
   int unsigned statuses = 0;
+  longint unsigned write_handshake_cycle;  // later of the address and data handshakes
+  longint unsigned read_address_cycle;
 
   function new(virtual chn_tb_if vif, chn_tb_ref_model model, chn_tb_epochs epochs);
     this.vif = vif;
@@ -23,6 +25,15 @@ class chn_tb_cpu;
     foreach (stage_known[index]) begin
       stage_known[index] = 1'b0;
     end
+  endfunction
+
+  // A reset drops the access on the bus, the commands and the statuses, and clears the staging
+  // registers. The bus lock is made anew because a killed process may have held it.
+  function void drop_in_flight();
+    bus = new(1);
+    outstanding.delete();
+    forget_staging();
+    drive_idle();
   endfunction
 
   // BUS IDLE VALUES
@@ -61,6 +72,7 @@ class chn_tb_cpu;
         vif.s_axil_wvalid <= 1'b0;
       end
     end
+    write_handshake_cycle = vif.cycle;
     do begin
       @(posedge vif.clk);
     end while (vif.s_axil_bvalid !== 1'b1);
@@ -79,6 +91,7 @@ class chn_tb_cpu;
     do begin
       @(posedge vif.clk);
     end while (vif.s_axil_arready !== 1'b1);
+    read_address_cycle = vif.cycle;
     vif.s_axil_arvalid <= 1'b0;
     do begin
       @(posedge vif.clk);

@@ -13,6 +13,9 @@ class chn_tb_env;
   chn_tb_scoreboard scoreboard;
   chn_tb_stimulus stimulus;
 
+  int unsigned dropped = 0;  // headers accepted before a reset that never got a result
+  process sink_process;
+
   function new(virtual chn_tb_if vif, int unsigned num_tables, int unsigned rows_per_way,
                int unsigned overflow_entries);
     this.vif = vif;
@@ -57,6 +60,50 @@ class chn_tb_env;
       scoreboard.run();
       watchdog();
     join_none
+  endtask
+
+  // RESET UNDER TRAFFIC
+  // The sink runs as its own process, so that a reset can restart it with no result half seen.
+  task start_sink();
+    if (sink_process != null) begin
+      sink_process.kill();
+    end
+    fork
+      begin
+        sink_process = process::self();
+        sink.run();
+      end
+    join_none
+  endtask
+
+  // Drops what the block drops in reset, after the results taken before the edge are checked.
+  // Callers stop their command processes first and leave no commit outstanding, because the
+  // scoreboard would wait for that commit's status forever.
+  task assert_reset();
+    chn_tb_header header;
+    int unsigned taken;
+    @(negedge vif.clk);
+    vif.rst_n = 1'b0;
+    taken = sink.taken;
+    start_sink();
+    while (scoreboard.checked < taken) begin
+      @(posedge vif.clk);
+    end
+    while (scoreboard.accepted_box.try_get(header)) begin
+      dropped++;
+    end
+    model.reset();
+    epochs.pushed = 0;
+    epochs.done = 0;
+    scoreboard.last_epoch = 0;
+    cpu.drop_in_flight();
+    chn_tb_report::progress();
+  endtask
+
+  task release_reset();
+    @(negedge vif.clk);
+    vif.rst_n = 1'b1;
+    chn_tb_report::progress();
   endtask
 
   task watchdog();

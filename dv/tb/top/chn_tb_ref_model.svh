@@ -1,3 +1,13 @@
+// COUNTER BLOCK
+localparam logic [CSR_ADDR_W-1:0] REG_COUNT_HI = 12'h200;
+localparam logic [CSR_ADDR_W-1:0] REG_OCCUPANCY = 12'h300;
+localparam int unsigned COUNT_WORDS = 64;
+localparam int unsigned COUNT_WORD_PKT = 1;
+localparam int unsigned COUNT_WORD_MISS = 2;
+localparam int unsigned COUNT_WORD_EXC = 8;
+localparam int unsigned COUNT_WORD_MATCH = 16;
+localparam int unsigned COUNT_WORD_SPILL = 48;
+
 class chn_tb_ref_model;
   int unsigned num_tables;
   int unsigned rows_per_way;
@@ -17,6 +27,13 @@ class chn_tb_ref_model;
   // COVERAGE COUNTS
   int unsigned code_count[8];
   int unsigned spilled_count;
+
+  // COUNTER EVENTS
+  // Expected result words in the order the sink took them, and the SPILLED statuses popped per
+  // table. Words of the counter block are numbered from COUNT_HI at word 0.
+  longint unsigned taken_cycle[$];
+  result_t taken_result[$];
+  int unsigned table_spills[MAX_TABLES];
 
   function new(int unsigned num_tables, int unsigned rows_per_way, int unsigned overflow_entries);
     this.num_tables = num_tables;
@@ -41,6 +58,11 @@ class chn_tb_ref_model;
       code_count[index] = 0;
     end
     spilled_count = 0;
+    taken_cycle.delete();
+    taken_result.delete();
+    foreach (table_spills[index]) begin
+      table_spills[index] = 0;
+    end
   endfunction
 
   function int unsigned resolved_commits();
@@ -203,6 +225,7 @@ class chn_tb_ref_model;
             take_overflow(cmd, status);
             add_rule(1'b1, table_num, 32'(status.row), table_desc[table_num], cmd);
             spilled_count++;
+            table_spills[table_num]++;
           end
           ST_FULL: begin
             expect_no_location(cmd, status);
@@ -362,5 +385,53 @@ class chn_tb_ref_model;
       result.source = list.rules[best].overflow ? 5'(OVERFLOW_SOURCE) : 5'(list.rules[best].table_num);
     end
     return result;
+  endfunction
+
+  // COUNTERS
+  function void count_result(longint unsigned cycle, result_t result);
+    taken_cycle.push_back(cycle);
+    taken_result.push_back(result);
+  endfunction
+
+  static function bit counts(int unsigned word, result_t result);
+    if (word == COUNT_WORD_PKT) begin
+      return 1'b1;
+    end
+    if (word == COUNT_WORD_MISS) begin
+      return result.action == ACTION_CLASSIFY && !result.hit;
+    end
+    if (word >= COUNT_WORD_EXC && word < COUNT_WORD_EXC + 8) begin
+      return 32'(result.exc_class) == word - COUNT_WORD_EXC;
+    end
+    if (word >= COUNT_WORD_MATCH && word <= COUNT_WORD_MATCH + OVERFLOW_SOURCE) begin
+      return result.hit && 32'(result.source) == word - COUNT_WORD_MATCH;
+    end
+    return 1'b0;
+  endfunction
+
+  // Value of a counter word for a read whose address handshake is in cycle before_cycle. The
+  // spill counters give the statuses popped so far, whatever the cycle.
+  function longint unsigned counter(int unsigned word, longint unsigned before_cycle);
+    longint unsigned total = 0;
+    if (word >= COUNT_WORD_SPILL) begin
+      return (word - COUNT_WORD_SPILL < num_tables) ? longint'(table_spills[word-COUNT_WORD_SPILL]) : 0;
+    end
+    foreach (taken_cycle[index]) begin
+      if (taken_cycle[index] >= before_cycle) begin
+        break;
+      end
+      if (counts(word, taken_result[index])) begin
+        total++;
+      end
+    end
+    return total;
+  endfunction
+
+  // Occupied slots of a table, or of the overflow array for table_num 16.
+  function int unsigned occupancy(int unsigned table_num);
+    if (table_num == OVERFLOW_SOURCE) begin
+      return overflow_entries - free_overflow();
+    end
+    return (table_num < num_tables) ? table_taken[table_num] : 0;
   endfunction
 endclass

@@ -10,5 +10,6 @@ package chn_tb_pkg;
   `include "chn_tb_env.svh"
   `include "chn_tb_tests.svh"
   `include "chn_tb_tests_update.svh"
+  `include "chn_tb_tests_regs.svh"
 
 endpackage

@@ -23,12 +23,17 @@ TOP_DEPS := $(shell cat $(RTL_F)) rtl/sim_models/fakeregfile_128x64.sv $(wildcar
 	$(MODEL_SRC) $(TOP_TB) $(wildcard dv/tb/top/*.svh)
 # top-level tests as tables_rows_entries:name:seed
 TOP_SIZE := 16_128_64
+# parameter range: both ends of every parameter, the cross corners and eight tables
+RANGE_SIZES := 4_32_16 16_256_64 4_256_64 16_32_16 8_128_64
+RANGE_TESTS := random_lookup:1 counters:1 reset_midtraffic:1 kick_invariants:1
 TOP_TESTS ?= $(addprefix $(TOP_SIZE):,six_rule:1 six_rule:2 random_lookup:1 random_lookup:2 \
 	random_lookup:3 random_lookup:4 random_lookup:5 commit_midflight:1 commit_midflight:2 \
 	commit_midflight:3 latency:1 latency:2 throughput:1 mapped_v4:1 ovf_not_duplicate:1 \
 	irq_status_level:1 cmd_fifo_full:1 csr_readback:1 set_tuple_reuse:1 kick_invariants:1 \
-	kick_invariants:2 update_corners:1 protocol_cases:1 fill_target:1 insert_rate_target:1) \
-	16_32_64:fill_target:1 16_256_64:fill_target:1
+	kick_invariants:2 update_corners:1 protocol_cases:1 fill_target:1 insert_rate_target:1 \
+	counters:1 counters:2 irq_pending:1 irq_pending:2 reset_midtraffic:1 reset_midtraffic:2) \
+	16_32_64:fill_target:1 16_256_64:fill_target:1 4_32_16:irq_pending:1 \
+	$(foreach size,$(RANGE_SIZES),$(addprefix $(size):,$(RANGE_TESTS)))
 # engine testbench sizes: tables/rows/overflow entries
 ENG_SIZES ?= 4/32/16 16/128/64
 

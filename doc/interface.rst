@@ -520,6 +520,7 @@ the logic behind it is in reset: ``s_hdr_tready``, ``s_axil_awready``,
 ``s_axil_wready`` and ``s_axil_arready`` are low in reset, ``s_hdr_tready``
 stays low until the initialization has ended, and ``m_res_tvalid``,
 ``s_axil_bvalid`` and ``s_axil_rvalid`` are low in reset. The release of
-``rst_n`` passes a two-flop synchronizer, so the ready outputs can stay low for
-two more cycles. The AXI4-Lite slave accepts accesses from then on, also
+``rst_n`` passes a two-flop synchronizer and then the AXI4-Lite port enable
+register, so the AXI4-Lite ready outputs can stay low for three cycles after
+the release. The AXI4-Lite slave accepts accesses from then on, also
 during the table initialization.

@@ -13,5 +13,6 @@ package chn_tb_pkg;
   `include "chn_tb_tests_pcap.svh"
   `include "chn_tb_tests_elephant.svh"
   `include "chn_tb_tests_exc.svh"
+  `include "chn_tb_tests_regs.svh"
 
 endpackage

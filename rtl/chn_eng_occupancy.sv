@@ -14,7 +14,7 @@ module chn_eng_occupancy
     input  logic [   TABLE_W-1:0]                                  table_id,
     // sync row probe answered: slots whose shadow bit is about to clear
     input  logic                                                   sync_load,
-    input  logic [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0][NUM_GENS-1:0] sync_valid_s20,
+    input  logic [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0][NUM_GENS-1:0] sync_valid_s21,
     output logic [NUM_TABLES-1:0]                                  occupied
 );
 
@@ -35,8 +35,8 @@ module chn_eng_occupancy
       free_q <= free;
       for (int unsigned table_index = 0; table_index < NUM_TABLES; table_index++) begin
         for (int unsigned slot = 0; slot < SLOTS_PER_ROW; slot++) begin
-          freed_q[table_index][slot] <= sync_load && sync_valid_s20[table_index][slot][!gen]
-              && !sync_valid_s20[table_index][slot][gen];
+          freed_q[table_index][slot] <= sync_load && sync_valid_s21[table_index][slot][!gen]
+              && !sync_valid_s21[table_index][slot][gen];
         end
       end
     end

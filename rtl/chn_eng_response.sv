@@ -9,9 +9,9 @@ module chn_eng_response
     input logic clk,
     input logic gen,
     input logic [TABLE_W-1:0] table_id,
-    input logic probe_rsp_valid_s20,
-    input chn_probe_rsp_t [NUM_TABLES-1:0] tbl_eng_rsp_s20,
-    input logic [OVERFLOW_ENTRIES-1:0] ovf_eng_match_s20,
+    input logic probe_rsp_valid_s21,
+    input chn_probe_rsp_t [NUM_TABLES-1:0] tbl_eng_rsp_s21,
+    input logic [OVERFLOW_ENTRIES-1:0] ovf_eng_match_s21,
     input logic [OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0] ovf_eng_valid,
     // captured table response, slot index = way * 4 + slot
     output logic [NUM_WAYS-1:0][ROW_W-1:0] rsp_row,
@@ -53,23 +53,23 @@ module chn_eng_response
   // CAPTURE
   // Live overflow bits are taken with the response; no write is made while a probe is out.
   chn_probe_rsp_t                        rsp_q;
-  logic           [OVERFLOW_ENTRIES-1:0] ovf_shadow_match_s20;
-  logic           [OVERFLOW_ENTRIES-1:0] ovf_free_s20;
+  logic           [OVERFLOW_ENTRIES-1:0] ovf_shadow_match_s21;
+  logic           [OVERFLOW_ENTRIES-1:0] ovf_free_s21;
   logic           [OVERFLOW_ENTRIES-1:0] ovf_shadow_match_q;
   logic           [OVERFLOW_ENTRIES-1:0] ovf_free_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < OVERFLOW_ENTRIES; entry++) begin
-      ovf_shadow_match_s20[entry] = ovf_eng_match_s20[entry] && ovf_eng_valid[entry][!gen];
-      ovf_free_s20[entry] = ovf_eng_valid[entry] == '0;
+      ovf_shadow_match_s21[entry] = ovf_eng_match_s21[entry] && ovf_eng_valid[entry][!gen];
+      ovf_free_s21[entry] = ovf_eng_valid[entry] == '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (probe_rsp_valid_s20) begin
-      rsp_q <= tbl_eng_rsp_s20[table_id];
-      ovf_shadow_match_q <= ovf_shadow_match_s20;
-      ovf_free_q <= ovf_free_s20;
+    if (probe_rsp_valid_s21) begin
+      rsp_q <= tbl_eng_rsp_s21[table_id];
+      ovf_shadow_match_q <= ovf_shadow_match_s21;
+      ovf_free_q <= ovf_free_s21;
     end
   end
 

@@ -13,8 +13,8 @@ module chn_eng_write_port
     input  chn_ovf_wr_t                                                     ovf_wr,
     // sync write built from a row probe response
     input  logic                                                            sync_load,
-    input  logic        [       ROW_W-1:0]                                  sync_row_s20,
-    input  logic        [  NUM_TABLES-1:0][SLOTS_PER_ROW-1:0][NUM_GENS-1:0] sync_valid_s20,
+    input  logic        [       ROW_W-1:0]                                  sync_row_s21,
+    input  logic        [  NUM_TABLES-1:0][SLOTS_PER_ROW-1:0][NUM_GENS-1:0] sync_valid_s21,
     // to the tables and the overflow
     output chn_tbl_wr_t                                                     eng_tbl_wr,
     output logic        [  NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]               eng_tbl_sync_bits,
@@ -48,11 +48,11 @@ module chn_eng_write_port
     if (sync_load) begin
       tbl_wr_q <= '0;
       tbl_wr_q.sync <= 1'b1;
-      tbl_wr_q.row <= sync_row_s20;
+      tbl_wr_q.row <= sync_row_s21;
       tbl_wr_q.valid_en[!gen] <= 1'b1;
       for (int unsigned table_index = 0; table_index < NUM_TABLES; table_index++) begin
         for (int unsigned slot = 0; slot < SLOTS_PER_ROW; slot++) begin
-          sync_bits_q[table_index][slot] <= sync_valid_s20[table_index][slot][gen];
+          sync_bits_q[table_index][slot] <= sync_valid_s21[table_index][slot][gen];
         end
       end
     end else if (tbl_wr.en) begin

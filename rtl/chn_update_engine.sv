@@ -22,9 +22,9 @@ module chn_update_engine
     input  logic                                                     hash_eng_probe_ready,
     output chn_probe_t                                               eng_hash_probe,
     output logic                                                     eng_adm_probe_waiting,
-    input  logic                                                     probe_rsp_valid_s20,
-    input  chn_probe_rsp_t [      NUM_TABLES-1:0]                    tbl_eng_rsp_s20,
-    input  logic           [OVERFLOW_ENTRIES-1:0]                    ovf_eng_match_s20,
+    input  logic                                                     probe_rsp_valid_s21,
+    input  chn_probe_rsp_t [      NUM_TABLES-1:0]                    tbl_eng_rsp_s21,
+    input  logic           [OVERFLOW_ENTRIES-1:0]                    ovf_eng_match_s21,
     input  logic           [OVERFLOW_ENTRIES-1:0][     NUM_GENS-1:0] ovf_eng_valid,
     // writes
     output chn_tbl_wr_t                                              eng_tbl_wr,
@@ -261,9 +261,9 @@ module chn_update_engine
       .clk                (clk),
       .gen                (gen_q),
       .table_id           (table_index),
-      .probe_rsp_valid_s20(probe_rsp_valid_s20),
-      .tbl_eng_rsp_s20    (tbl_eng_rsp_s20),
-      .ovf_eng_match_s20  (ovf_eng_match_s20),
+      .probe_rsp_valid_s21(probe_rsp_valid_s21),
+      .tbl_eng_rsp_s21    (tbl_eng_rsp_s21),
+      .ovf_eng_match_s21  (ovf_eng_match_s21),
       .ovf_eng_valid      (ovf_eng_valid),
       .rsp_row            (rsp_row),
       .rsp_valid          (rsp_valid),
@@ -337,22 +337,22 @@ module chn_update_engine
   chn_tbl_wr_t                                                     tbl_wr_d;
   chn_ovf_wr_t                                                     ovf_wr_d;
   logic                                                            sync_load;
-  logic        [  NUM_TABLES-1:0][SLOTS_PER_ROW-1:0][NUM_GENS-1:0] sync_valid_s20;
+  logic        [  NUM_TABLES-1:0][SLOTS_PER_ROW-1:0][NUM_GENS-1:0] sync_valid_s21;
   logic        [ROWS_PER_WAY-1:0]                                  dirty_rows;
   logic        [  NUM_TABLES-1:0]                                  occupied;
   logic        [  MAX_TABLES-1:0]                                  occupied_padded;
   logic                                                            occ_fill;
   logic                                                            occ_free;
 
-  assign sync_load = (step_q == STEP_SYNC_WAIT) && probe_rsp_valid_s20;
+  assign sync_load = (step_q == STEP_SYNC_WAIT) && probe_rsp_valid_s21;
   assign occupied_padded = MAX_TABLES'(occupied);
 
   always_comb begin
     for (int unsigned table_id = 0; table_id < NUM_TABLES; table_id++) begin
       for (int unsigned way = 0; way < NUM_WAYS; way++) begin
         for (int unsigned slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
-          sync_valid_s20[table_id][way*SLOTS_PER_BUCKET+slot] =
-              tbl_eng_rsp_s20[table_id].valid[way][slot];
+          sync_valid_s21[table_id][way*SLOTS_PER_BUCKET+slot] =
+              tbl_eng_rsp_s21[table_id].valid[way][slot];
         end
       end
     end
@@ -368,8 +368,8 @@ module chn_update_engine
       .tbl_wr           (tbl_wr_d),
       .ovf_wr           (ovf_wr_d),
       .sync_load        (sync_load),
-      .sync_row_s20     (tbl_eng_rsp_s20[0].row[0]),
-      .sync_valid_s20   (sync_valid_s20),
+      .sync_row_s21     (tbl_eng_rsp_s21[0].row[0]),
+      .sync_valid_s21   (sync_valid_s21),
       .eng_tbl_wr       (eng_tbl_wr),
       .eng_tbl_sync_bits(eng_tbl_sync_bits),
       .eng_ovf_wr       (eng_ovf_wr),
@@ -390,7 +390,7 @@ module chn_update_engine
       .free          (occ_free),
       .table_id      (cmd_q.table_id),
       .sync_load     (sync_load),
-      .sync_valid_s20(sync_valid_s20),
+      .sync_valid_s21(sync_valid_s21),
       .occupied      (occupied)
   );
 
@@ -521,7 +521,7 @@ module chn_update_engine
       end
 
       STEP_PROBE: begin
-        if (probe_rsp_valid_s20) begin
+        if (probe_rsp_valid_s21) begin
           step_d = STEP_DECIDE;
         end
       end
@@ -581,7 +581,7 @@ module chn_update_engine
       end
 
       STEP_KICK_PROBE: begin
-        if (probe_rsp_valid_s20) begin
+        if (probe_rsp_valid_s21) begin
           step_d = STEP_KICK_CHECK;
         end
       end
@@ -640,7 +640,7 @@ module chn_update_engine
       end
 
       STEP_MOVE_READ: begin
-        if (probe_rsp_valid_s20) begin
+        if (probe_rsp_valid_s21) begin
           step_d = STEP_MOVE_WRITE;
         end
       end
@@ -701,7 +701,7 @@ module chn_update_engine
       end
 
       STEP_SYNC_WAIT: begin
-        if (probe_rsp_valid_s20) begin
+        if (probe_rsp_valid_s21) begin
           step_d = STEP_SYNC;
         end
       end

@@ -20,7 +20,7 @@ module chn_update_engine_checker
     input logic                              hash_eng_probe_ready,
     input chn_probe_t                        eng_hash_probe,
     input logic                              eng_adm_probe_waiting,
-    input logic                              probe_rsp_valid_s20,
+    input logic                              probe_rsp_valid_s21,
     input chn_tbl_wr_t                       eng_tbl_wr,
     input chn_ovf_wr_t                       eng_ovf_wr,
     input logic                              eng_gen,
@@ -117,7 +117,7 @@ module chn_update_engine_checker
 
   a_probe_response_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      probe_rsp_valid_s20 == accept_q[PROBE_LAT-1]);
+      probe_rsp_valid_s21 == accept_q[PROBE_LAT-1]);
 
   // One probe outstanding, and no write while it is in flight
   a_one_probe_outstanding :

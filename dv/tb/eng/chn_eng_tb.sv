@@ -16,14 +16,14 @@ module chn_eng_tb #(
   chn_eng_tb_if tb_if (.clk(clk));
 
   // SIZED PORTS
-  chn_probe_rsp_t [      NUM_TABLES-1:0]                    tbl_eng_rsp_s20;
-  logic           [OVERFLOW_ENTRIES-1:0]                    ovf_eng_match_s20;
+  chn_probe_rsp_t [      NUM_TABLES-1:0]                    tbl_eng_rsp_s21;
+  logic           [OVERFLOW_ENTRIES-1:0]                    ovf_eng_match_s21;
   logic           [OVERFLOW_ENTRIES-1:0][     NUM_GENS-1:0] ovf_eng_valid;
   logic           [      NUM_TABLES-1:0][SLOTS_PER_ROW-1:0] eng_tbl_sync_bits;
   chn_desc_t      [      NUM_TABLES-1:0]                    eng_tbl_desc;
 
-  assign tbl_eng_rsp_s20 = tb_if.tbl_eng_rsp_s20[NUM_TABLES-1:0];
-  assign ovf_eng_match_s20 = tb_if.ovf_eng_match_s20[OVERFLOW_ENTRIES-1:0];
+  assign tbl_eng_rsp_s21 = tb_if.tbl_eng_rsp_s21[NUM_TABLES-1:0];
+  assign ovf_eng_match_s21 = tb_if.ovf_eng_match_s21[OVERFLOW_ENTRIES-1:0];
   assign ovf_eng_valid = tb_if.ovf_eng_valid[OVERFLOW_ENTRIES-1:0];
   assign tb_if.eng_tbl_sync_bits = (MAX_TABLES * SLOTS_PER_ROW)'(eng_tbl_sync_bits);
   assign tb_if.eng_tbl_desc = (MAX_TABLES * DESC_W)'(eng_tbl_desc);
@@ -47,9 +47,9 @@ module chn_eng_tb #(
       .hash_eng_probe_ready (tb_if.hash_eng_probe_ready),
       .eng_hash_probe       (tb_if.eng_hash_probe),
       .eng_adm_probe_waiting(tb_if.eng_adm_probe_waiting),
-      .probe_rsp_valid_s20  (tb_if.probe_rsp_valid_s20),
-      .tbl_eng_rsp_s20      (tbl_eng_rsp_s20),
-      .ovf_eng_match_s20    (ovf_eng_match_s20),
+      .probe_rsp_valid_s21  (tb_if.probe_rsp_valid_s21),
+      .tbl_eng_rsp_s21      (tbl_eng_rsp_s21),
+      .ovf_eng_match_s21    (ovf_eng_match_s21),
       .ovf_eng_valid        (ovf_eng_valid),
       .eng_tbl_wr           (tb_if.eng_tbl_wr),
       .eng_tbl_sync_bits    (eng_tbl_sync_bits),

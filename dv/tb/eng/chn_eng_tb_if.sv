@@ -21,9 +21,9 @@ interface chn_eng_tb_if
   logic                                                     hash_eng_probe_ready;
   chn_probe_t                                               eng_hash_probe;
   logic                                                     eng_adm_probe_waiting;
-  logic                                                     probe_rsp_valid_s20;
-  chn_probe_rsp_t [          MAX_TABLES-1:0]                tbl_eng_rsp_s20;
-  logic           [MAX_OVERFLOW_ENTRIES-1:0]                ovf_eng_match_s20;
+  logic                                                     probe_rsp_valid_s21;
+  chn_probe_rsp_t [          MAX_TABLES-1:0]                tbl_eng_rsp_s21;
+  logic           [MAX_OVERFLOW_ENTRIES-1:0]                ovf_eng_match_s21;
   logic           [MAX_OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0]  ovf_eng_valid;
 
   // WRITES

@@ -3,12 +3,14 @@ package chn_eng_tb_pkg;
   import chn_acl_pkg::*;
   import chn_eng_model_pkg::*;
 
-  // RAM read of a probe, cycles after its acceptance (s13 to s17)
-  localparam int unsigned PROBE_READ = HASH_LAT + 1;
+  // Cycles from a probe's acceptance until its row address is at the RAM.
+  // A two-cycle table drives the RAM from the hash output register, and a
+  // longer one registers the row once more first.
+  localparam int unsigned PROBE_READ = (TABLE_LAT > 2) ? HASH_LAT + 1 : HASH_LAT;
 
   // The last header tagged before a flip reads the RAM this many cycles
   // after the flip, so the old generation must stay whole until then.
-  localparam int unsigned RETIRE_CYCLES = ADMIT_LAT + EXTRACT_LAT + HASH_LAT;
+  localparam int unsigned RETIRE_CYCLES = ADMIT_LAT + EXTRACT_LAT + PROBE_READ - 1;
 
   localparam int unsigned HEADER_STAGES = ADMIT_LAT + EXTRACT_LAT;
   localparam int unsigned MAX_PRINTED = 25;
@@ -428,24 +430,24 @@ package chn_eng_tb_pkg;
       vif.hash_eng_probe_ready = !header_pipe[HEADER_STAGES-1] && !in_reset;
       if (probes.size() > 0 && probes[0].accept_cycle + PROBE_LAT == cycle) begin
         probe = probes.pop_front();
-        vif.probe_rsp_valid_s20 = 1'b1;
+        vif.probe_rsp_valid_s21 = 1'b1;
         for (int table_index = 0; table_index < MAX_TABLES; table_index++) begin
           if (table_index < num_tables) begin
-            vif.tbl_eng_rsp_s20[table_index] = probe.rsp[table_index];
+            vif.tbl_eng_rsp_s21[table_index] = probe.rsp[table_index];
           end else begin
-            vif.tbl_eng_rsp_s20[table_index] = '0;
+            vif.tbl_eng_rsp_s21[table_index] = '0;
           end
         end
-        vif.ovf_eng_match_s20 = probe.ovf_match;
+        vif.ovf_eng_match_s21 = probe.ovf_match;
       end else begin
         // header traffic in the slot: nothing the engine may use
-        vif.probe_rsp_valid_s20 = 1'b0;
+        vif.probe_rsp_valid_s21 = 1'b0;
         for (int table_index = 0; table_index < MAX_TABLES; table_index++) begin
           bits = random_wide();
-          vif.tbl_eng_rsp_s20[table_index] = bits[$bits(chn_probe_rsp_t)-1:0];
+          vif.tbl_eng_rsp_s21[table_index] = bits[$bits(chn_probe_rsp_t)-1:0];
         end
         bits = random_wide();
-        vif.ovf_eng_match_s20 = bits[MAX_OVERFLOW_ENTRIES-1:0];
+        vif.ovf_eng_match_s21 = bits[MAX_OVERFLOW_ENTRIES-1:0];
       end
       vif.ovf_eng_valid = model.ovf_valid_bits();
     endfunction

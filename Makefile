@@ -14,7 +14,8 @@ EXT_RTL := rtl/chn_acl_pkg.sv rtl/chn_ext_pkg.sv rtl/chn_ext_ip_header.sv \
 	rtl/chn_ext_walk_step.sv rtl/chn_key_extract.sv
 EXT_TB := dv/tb/ext/chn_ext_cases_pkg.sv dv/tb/ext/chn_ext_tb_pkg.sv \
 	dv/tb/ext/chn_ext_if.sv dv/tb/ext/chn_ext_tb.sv
-ENG_RTL := rtl/chn_acl_pkg.sv $(wildcard rtl/chn_eng_*.sv) rtl/chn_update_engine.sv
+ENG_RTL := rtl/chn_acl_pkg.sv rtl/chn_eng_pkg.sv $(filter-out rtl/chn_eng_pkg.sv,$(wildcard rtl/chn_eng_*.sv)) \
+	rtl/chn_update_engine.sv
 ENG_TB := dv/tb/eng/chn_eng_tb_if.sv dv/tb/eng/chn_eng_model_pkg.sv dv/tb/eng/chn_eng_tb_pkg.sv \
 	dv/tb/eng/chn_eng_tests_pkg.sv dv/tb/eng/chn_eng_tb.sv
 TOP_TB := dv/tb/top/chn_tb_defs_pkg.sv dv/tb/top/chn_tb_if.sv dv/tb/top/chn_tb_pkg.sv \

@@ -14,10 +14,15 @@ rtl/chn_tuple_table.sv
 rtl/chn_overflow.sv
 rtl/chn_resolver.sv
 rtl/chn_result.sv
+rtl/chn_eng_pkg.sv
+rtl/chn_eng_command.sv
 rtl/chn_eng_kick_path.sv
+rtl/chn_eng_kick.sv
 rtl/chn_eng_response.sv
 rtl/chn_eng_write_port.sv
 rtl/chn_eng_occupancy.sv
+rtl/chn_eng_commit.sv
+rtl/chn_eng_spill.sv
 rtl/chn_update_engine.sv
 rtl/chn_csr.sv
 rtl/chn_acl_top.sv

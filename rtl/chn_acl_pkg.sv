@@ -268,6 +268,12 @@ package chn_acl_pkg;
     chn_entry_t          entry;
   } chn_tbl_wr_t;
 
+  typedef struct packed {
+    logic             way;
+    logic [ROW_W-1:0] row;
+    logic [1:0]       slot;
+  } chn_slot_loc_t;
+
   // A sync write copies, in every entry, the other generation bit into the
   // one named by valid_en.
   typedef struct packed {

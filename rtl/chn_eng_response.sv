@@ -1,6 +1,7 @@
 // Probe response capture for the command's table and the overflow, with free and match selection.
 module chn_eng_response
   import chn_acl_pkg::*;
+  import chn_eng_pkg::*;
 #(
     parameter int unsigned NUM_TABLES = NUM_TABLES_DEFAULT,
     parameter int unsigned OVERFLOW_ENTRIES = OVERFLOW_ENTRIES_DEFAULT,
@@ -15,40 +16,18 @@ module chn_eng_response
     input logic [OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0] ovf_eng_valid,
     // captured table response, slot index = way * 4 + slot
     output logic [NUM_WAYS-1:0][ROW_W-1:0] rsp_row,
-    output logic [NUM_WAYS-1:0][SLOTS_PER_BUCKET-1:0][NUM_GENS-1:0] rsp_valid,
     output chn_entry_t rsp_readback,
     output logic [SLOTS_PER_ROW-1:0] slot_free,
     output logic [SLOTS_PER_ROW-1:0] slot_shadow_match,
-    output logic [SLOT_INDEX_W-1:0] free_index,
-    output logic [SLOT_INDEX_W-1:0] match_index,
+    output chn_slot_loc_t free_loc,
+    output chn_slot_loc_t match_loc,
+    output logic match_active,
     // captured overflow response
     output logic ovf_has_free,
     output logic ovf_has_match,
     output logic [OVF_INDEX_W-1:0] ovf_free_index,
     output logic [OVF_INDEX_W-1:0] ovf_match_index
 );
-
-  function automatic logic [SLOT_INDEX_W-1:0] first_slot(logic [SLOTS_PER_ROW-1:0] vector);
-    logic [SLOT_INDEX_W-1:0] index;
-    index = '0;
-    for (int slot = SLOTS_PER_ROW - 1; slot >= 0; slot--) begin
-      if (vector[slot]) begin
-        index = SLOT_INDEX_W'(slot);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic logic [OVF_INDEX_W-1:0] first_entry(logic [OVERFLOW_ENTRIES-1:0] vector);
-    logic [OVF_INDEX_W-1:0] index;
-    index = '0;
-    for (int entry = OVERFLOW_ENTRIES - 1; entry >= 0; entry--) begin
-      if (vector[entry]) begin
-        index = OVF_INDEX_W'(entry);
-      end
-    end
-    return index;
-  endfunction
 
   // CAPTURE
   // Live overflow bits are taken with the response; no write is made while a probe is out.
@@ -74,10 +53,12 @@ module chn_eng_response
   end
 
   assign rsp_row = rsp_q.row;
-  assign rsp_valid = rsp_q.valid;
   assign rsp_readback = rsp_q.readback;
 
   // SELECTION
+  logic [SLOT_INDEX_W-1:0] free_index;
+  logic [SLOT_INDEX_W-1:0] match_index;
+
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
       for (int unsigned slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
@@ -88,11 +69,18 @@ module chn_eng_response
     end
   end
 
-  assign free_index = first_slot(slot_free);
-  assign match_index = first_slot(slot_shadow_match);
+  assign free_index = SLOT_INDEX_W'(first_set(FIND_W'(slot_free)));
+  assign match_index = SLOT_INDEX_W'(first_set(FIND_W'(slot_shadow_match)));
+  assign free_loc = '{way: free_index[2], row: rsp_q.row[free_index[2]], slot: free_index[1:0]};
+  assign match_loc = '{
+          way: match_index[2],
+          row: rsp_q.row[match_index[2]],
+          slot: match_index[1:0]
+      };
+  assign match_active = rsp_q.valid[match_index[2]][match_index[1:0]][gen];
   assign ovf_has_free = |ovf_free_q;
   assign ovf_has_match = |ovf_shadow_match_q;
-  assign ovf_free_index = first_entry(ovf_free_q);
-  assign ovf_match_index = first_entry(ovf_shadow_match_q);
+  assign ovf_free_index = OVF_INDEX_W'(first_set(FIND_W'(ovf_free_q)));
+  assign ovf_match_index = OVF_INDEX_W'(first_set(FIND_W'(ovf_shadow_match_q)));
 
 endmodule

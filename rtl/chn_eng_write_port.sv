@@ -1,35 +1,30 @@
-// Engine write registers for the tables and the overflow, with the dirty row bitmap.
+// Engine write registers for the tables and the overflow.
 module chn_eng_write_port
   import chn_acl_pkg::*;
 #(
-    parameter int unsigned NUM_TABLES   = NUM_TABLES_DEFAULT,
-    parameter int unsigned ROWS_PER_WAY = ROWS_PER_WAY_DEFAULT
+    parameter int unsigned NUM_TABLES = NUM_TABLES_DEFAULT
 ) (
-    input  logic                                                            clk,
-    input  logic                                                            rst_n,
-    input  logic                                                            gen,
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    input  logic                                                          gen,
     // entry writes, presented in the next cycle
-    input  chn_tbl_wr_t                                                     tbl_wr,
-    input  chn_ovf_wr_t                                                     ovf_wr,
+    input  chn_tbl_wr_t                                                   tbl_wr,
+    input  chn_ovf_wr_t                                                   ovf_wr,
     // sync write built from a row probe response
-    input  logic                                                            sync_load,
-    input  logic        [       ROW_W-1:0]                                  sync_row_s21,
-    input  logic        [  NUM_TABLES-1:0][SLOTS_PER_ROW-1:0][NUM_GENS-1:0] sync_valid_s21,
+    input  logic                                                          sync_load,
+    input  logic        [     ROW_W-1:0]                                  sync_row_s21,
+    input  logic        [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0][NUM_GENS-1:0] sync_valid_s21,
     // to the tables and the overflow
-    output chn_tbl_wr_t                                                     eng_tbl_wr,
-    output logic        [  NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]               eng_tbl_sync_bits,
-    output chn_ovf_wr_t                                                     eng_ovf_wr,
-    output logic        [ROWS_PER_WAY-1:0]                                  dirty_rows
+    output chn_tbl_wr_t                                                   eng_tbl_wr,
+    output logic        [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]               eng_tbl_sync_bits,
+    output chn_ovf_wr_t                                                   eng_ovf_wr
 );
 
-  localparam int unsigned ROW_BITS = $clog2(ROWS_PER_WAY);
-
-  logic                                              tbl_en_q;
-  logic                                              ovf_en_q;
-  chn_tbl_wr_t                                       tbl_wr_q;  // en field unused
-  chn_ovf_wr_t                                       ovf_wr_q;  // en field unused
-  logic        [  NUM_TABLES-1:0][SLOTS_PER_ROW-1:0] sync_bits_q;
-  logic        [ROWS_PER_WAY-1:0]                    dirty_q;
+  logic                                            tbl_en_q;
+  logic                                            ovf_en_q;
+  chn_tbl_wr_t                                     tbl_wr_q;  // en field unused
+  chn_ovf_wr_t                                     ovf_wr_q;  // en field unused
+  logic        [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0] sync_bits_q;
 
   // ENABLES
   always_ff @(posedge clk or negedge rst_n) begin
@@ -71,17 +66,5 @@ module chn_eng_write_port
   end
 
   assign eng_tbl_sync_bits = sync_bits_q;
-
-  // DIRTY ROWS
-  // Every entry write marks its row, and a sync write clears it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dirty_q <= '0;
-    end else if (tbl_en_q) begin
-      dirty_q[tbl_wr_q.row[ROW_BITS-1:0]] <= !tbl_wr_q.sync;
-    end
-  end
-
-  assign dirty_rows = dirty_q;
 
 endmodule

@@ -29,8 +29,8 @@ module chn_update_engine_checker
     // engine internals
     input logic           [ROWS_PER_WAY-1:0] dirty_rows,
     input logic           [KICK_BOUND_W-1:0] path_length,
-    input logic           [KICK_BOUND_W-1:0] kick_steps_q,
-    input logic           [KICK_BOUND_W-1:0] kick_bound_q
+    input logic           [KICK_BOUND_W-1:0] kick_steps,
+    input logic           [KICK_BOUND_W-1:0] kick_bound
 );
 
   localparam int unsigned ROW_BITS = $clog2(ROWS_PER_WAY);
@@ -194,17 +194,16 @@ module chn_update_engine_checker
   // KICK PATH AND DESCRIPTORS
   // ---------------------------------------------------------------------------
   a_path_within_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) path_length <= kick_bound_q);
+  assert property (@(posedge clk) disable iff (!rst_n) path_length <= kick_bound);
 
   a_steps_within_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) kick_steps_q <= kick_bound_q);
+  assert property (@(posedge clk) disable iff (!rst_n) kick_steps <= kick_bound);
 
   a_path_within_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) path_length <= kick_steps_q);
+  assert property (@(posedge clk) disable iff (!rst_n) path_length <= kick_steps);
 
   a_bound_within_max :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      kick_bound_q <= KICK_BOUND_W'(KICK_BOUND_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n) kick_bound <= KICK_BOUND_W'(KICK_BOUND_MAX));
 
   // The mask registers in mask-and-hash follow a descriptor one cycle later.
   a_desc_settles_before_probe :

@@ -36,26 +36,27 @@ module chn_update_engine_checker
   localparam int unsigned ROW_BITS = $clog2(ROWS_PER_WAY);
   localparam int unsigned SINCE_W = $clog2(DRAIN_CYCLES + 2);
 
-  logic                          tbl_sync;
-  logic                          ovf_sync;
-  logic                          entry_write;
-  logic                          probe_accept;
-  logic                          probe_stall;
-  logic                          sts_stall;
-  logic                          desc_changed;
-  logic       [   PROBE_LAT-1:0] accept_q;
-  logic       [     SINCE_W-1:0] since_flip_q;
-  logic                          gen_seen_q;
-  logic                          probe_stall_q;
-  logic                          sts_stall_q;
-  logic                          tbl_sync_q;
-  logic                          entry_write_q;
-  logic                          desc_changed_q;
-  chn_probe_t                    probe_prev_q;
-  chn_sts_t                      sts_prev_q;
-  logic       [ROWS_PER_WAY-1:0] dirty_prev_q;
-  logic       [    ROW_BITS-1:0] write_row_q;
-  chn_desc_t  [  NUM_TABLES-1:0] desc_prev_q;
+  logic                              tbl_sync;
+  logic                              ovf_sync;
+  logic                              entry_write;
+  logic                              probe_accept;
+  logic                              probe_stall;
+  logic                              sts_stall;
+  logic                              desc_changed;
+  logic           [   PROBE_LAT-1:0] accept_q;
+  logic           [     SINCE_W-1:0] since_flip_q;
+  logic                              gen_seen_q;
+  logic                              probe_stall_q;
+  logic                              sts_stall_q;
+  logic                              tbl_sync_q;
+  logic                              entry_write_q;
+  logic                              desc_changed_q;
+  chn_probe_t                        probe_prev_q;
+  chn_sts_t                          sts_prev_q;
+  logic           [ROWS_PER_WAY-1:0] dirty_prev_q;
+  logic           [    ROW_BITS-1:0] write_row_q;
+  chn_desc_t      [  NUM_TABLES-1:0] desc_prev_q;
+  chn_eng_state_e                    state_prev_q;
 
   assign tbl_sync = eng_tbl_wr.en && eng_tbl_wr.sync;
   assign ovf_sync = eng_ovf_wr.en && eng_ovf_wr.sync;
@@ -79,6 +80,7 @@ module chn_update_engine_checker
       entry_write_q <= 1'b0;
       desc_changed_q <= 1'b0;
       desc_prev_q <= '0;
+      state_prev_q <= ENG_INIT;
     end else begin
       accept_q   <= {accept_q[PROBE_LAT-2:0], probe_accept};
       gen_seen_q <= eng_gen;
@@ -94,6 +96,7 @@ module chn_update_engine_checker
       entry_write_q <= entry_write;
       desc_changed_q <= desc_changed;
       desc_prev_q <= eng_tbl_desc;
+      state_prev_q <= eng_state;
     end
   end
 
@@ -189,6 +192,15 @@ module chn_update_engine_checker
 
   a_entry_write_marks_dirty :
   assert property (@(posedge clk) disable iff (!rst_n) entry_write_q |-> dirty_rows[write_row_q]);
+
+  a_sync_probes_dirty_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_state == ENG_SYNC && eng_hash_probe_valid
+      |-> eng_hash_probe.row_mode && dirty_rows[eng_hash_probe.row[ROW_BITS-1:0]]);
+
+  a_sync_ends_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == ENG_SYNC && eng_state != ENG_SYNC |-> dirty_rows == '0);
 
   // ---------------------------------------------------------------------------
   // KICK PATH AND DESCRIPTORS

@@ -18,6 +18,7 @@ package chn_acl_pkg;
   localparam int unsigned NUM_WAYS = 2;
   localparam int unsigned SLOTS_PER_BUCKET = 4;
   localparam int unsigned SLOTS_PER_ROW = NUM_WAYS * SLOTS_PER_BUCKET;
+  localparam int unsigned OCC_W = $clog2(MAX_ROWS_PER_WAY * SLOTS_PER_ROW + 1);  // slots of a table
 
   // ---------------------------------------------------------------------------
   // HEADER AND RESULT STREAMS

@@ -251,6 +251,11 @@ module chn_acl_top
   // ---------------------------------------------------------------------------
   // UPDATE ENGINE
   // ---------------------------------------------------------------------------
+  // The occupancy counts have no reader in the command and status unit yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_TABLES-1:0][OCC_W-1:0] eng_csr_occupancy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   chn_update_engine #(
       .NUM_TABLES      (NUM_TABLES),
       .ROWS_PER_WAY    (ROWS_PER_WAY),
@@ -266,6 +271,7 @@ module chn_acl_top
       .csr_eng_sts_ready    (csr_eng_sts_ready),
       .eng_csr_sts          (eng_csr_sts),
       .csr_eng_kick_bound   (csr_eng_kick_bound),
+      .eng_csr_occupancy    (eng_csr_occupancy),
       .eng_hash_probe_valid (eng_hash_probe_valid),
       .hash_eng_probe_ready (hash_eng_probe_ready),
       .eng_hash_probe       (eng_hash_probe),

@@ -2,8 +2,7 @@
 module chn_eng_occupancy
   import chn_acl_pkg::*;
 #(
-    parameter int unsigned NUM_TABLES   = NUM_TABLES_DEFAULT,
-    parameter int unsigned ROWS_PER_WAY = ROWS_PER_WAY_DEFAULT
+    parameter int unsigned NUM_TABLES = NUM_TABLES_DEFAULT
 ) (
     input  logic                                                   clk,
     input  logic                                                   rst_n,
@@ -15,10 +14,9 @@ module chn_eng_occupancy
     // sync row probe answered: slots whose shadow bit is about to clear
     input  logic                                                   sync_load,
     input  logic [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0][NUM_GENS-1:0] sync_valid_s21,
+    output logic [NUM_TABLES-1:0][        OCC_W-1:0]               count,
     output logic [NUM_TABLES-1:0]                                  occupied
 );
-
-  localparam int unsigned OCC_W = $clog2(SLOTS_PER_ROW * ROWS_PER_WAY + 1);
 
   logic                                     fill_q;
   logic                                     free_q;
@@ -76,6 +74,7 @@ module chn_eng_occupancy
       end
     end
 
+    assign count[table_index] = count_q;
     assign occupied[table_index] = count_q != '0;
   end
 

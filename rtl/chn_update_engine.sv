@@ -18,6 +18,7 @@ module chn_update_engine
     input  logic                                                     csr_eng_sts_ready,
     output chn_sts_t                                                 eng_csr_sts,
     input  logic           [    KICK_BOUND_W-1:0]                    csr_eng_kick_bound,
+    output logic           [      NUM_TABLES-1:0][        OCC_W-1:0] eng_csr_occupancy,
     // probes
     output logic                                                     eng_hash_probe_valid,
     input  logic                                                     hash_eng_probe_ready,
@@ -286,8 +287,7 @@ module chn_update_engine
   // the active generation never had frees its slot at once, and every other
   // freed slot is found by the commit sync.
   chn_eng_occupancy #(
-      .NUM_TABLES  (NUM_TABLES),
-      .ROWS_PER_WAY(ROWS_PER_WAY)
+      .NUM_TABLES(NUM_TABLES)
   ) u_occupancy (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -297,6 +297,7 @@ module chn_update_engine
       .table_id      (cmd_table_id),
       .sync_load     (sync_load),
       .sync_valid_s21(sync_valid_s21),
+      .count         (eng_csr_occupancy),
       .occupied      (occupied)
   );
 

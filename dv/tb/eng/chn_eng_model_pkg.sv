@@ -60,6 +60,7 @@ package chn_eng_model_pkg;
 
     chn_desc_t desc[];  // descriptors as the set tuple statuses left them
     chn_entry_t slot[];
+    int unsigned occupied[];  // slots with a generation bit set, per table
     chn_eng_ovf_entry_t ovf[];
 
     // RULE COUNTS
@@ -77,6 +78,7 @@ package chn_eng_model_pkg;
       hot_rows = new[num_tables];
       hot_base = new[num_tables * NUM_WAYS];
       desc = new[num_tables];
+      occupied = new[num_tables];
       slot = new[num_tables * NUM_WAYS * rows * SLOTS_PER_BUCKET];
       ovf = new[ovf_entries];
       clear(32'h1);
@@ -88,6 +90,7 @@ package chn_eng_model_pkg;
       foreach (hot_rows[table_index]) hot_rows[table_index] = rows;
       foreach (hot_base[index]) hot_base[index] = 0;
       foreach (desc[table_index]) desc[table_index] = '0;
+      foreach (occupied[table_index]) occupied[table_index] = 0;
       foreach (slot[index]) slot[index] = '0;
       foreach (ovf[index]) ovf[index] = '0;
       for (int gen = 0; gen < NUM_GENS; gen++) counts[gen] = new();
@@ -217,6 +220,8 @@ package chn_eng_model_pkg;
       int unsigned table_index;
       table_index = table_of(slot_number);
       account_slot(table_index, slot[slot_number], -1);
+      if (slot[slot_number].valid != '0) occupied[table_index]--;
+      if (entry.valid != '0) occupied[table_index]++;
       slot[slot_number] = entry;
       account_slot(table_index, entry, 1);
     endfunction

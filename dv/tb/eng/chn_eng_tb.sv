@@ -21,12 +21,14 @@ module chn_eng_tb #(
   logic           [OVERFLOW_ENTRIES-1:0][     NUM_GENS-1:0] ovf_eng_valid;
   logic           [      NUM_TABLES-1:0][SLOTS_PER_ROW-1:0] eng_tbl_sync_bits;
   chn_desc_t      [      NUM_TABLES-1:0]                    eng_tbl_desc;
+  logic           [      NUM_TABLES-1:0][        OCC_W-1:0] eng_csr_occupancy;
 
   assign tbl_eng_rsp_s21 = tb_if.tbl_eng_rsp_s21[NUM_TABLES-1:0];
   assign ovf_eng_match_s21 = tb_if.ovf_eng_match_s21[OVERFLOW_ENTRIES-1:0];
   assign ovf_eng_valid = tb_if.ovf_eng_valid[OVERFLOW_ENTRIES-1:0];
   assign tb_if.eng_tbl_sync_bits = (MAX_TABLES * SLOTS_PER_ROW)'(eng_tbl_sync_bits);
   assign tb_if.eng_tbl_desc = (MAX_TABLES * DESC_W)'(eng_tbl_desc);
+  assign tb_if.eng_csr_occupancy = (MAX_TABLES * OCC_W)'(eng_csr_occupancy);
 
   chn_update_engine #(
       .NUM_TABLES      (NUM_TABLES),
@@ -43,6 +45,7 @@ module chn_eng_tb #(
       .csr_eng_sts_ready    (tb_if.csr_eng_sts_ready),
       .eng_csr_sts          (tb_if.eng_csr_sts),
       .csr_eng_kick_bound   (tb_if.csr_eng_kick_bound),
+      .eng_csr_occupancy    (eng_csr_occupancy),
       .eng_hash_probe_valid (tb_if.eng_hash_probe_valid),
       .hash_eng_probe_ready (tb_if.hash_eng_probe_ready),
       .eng_hash_probe       (tb_if.eng_hash_probe),

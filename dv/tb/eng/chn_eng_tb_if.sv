@@ -15,6 +15,7 @@ interface chn_eng_tb_if
   logic                                                     csr_eng_sts_ready;
   chn_sts_t                                                 eng_csr_sts;
   logic           [        KICK_BOUND_W-1:0]                csr_eng_kick_bound;
+  logic           [          MAX_TABLES-1:0][OCC_W-1:0]     eng_csr_occupancy;
 
   // PROBES
   logic                                                     eng_hash_probe_valid;

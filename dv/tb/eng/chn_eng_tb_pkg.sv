@@ -1000,10 +1000,22 @@ package chn_eng_tb_pkg;
       endcase
       if (rec.cmd.opcode != OP_COMMIT) shadow_check(rec);
       multi_key_check(1'b1);
+      occupancy_check(rec);
       foreach (desc_last[table_index]) begin
         if (table_index < num_tables && vif.eng_tbl_desc[table_index] != model.desc[table_index]) begin
           error($sformatf("after %s table %0d descriptor is %h, expected %h", describe(rec),
                           table_index, vif.eng_tbl_desc[table_index], model.desc[table_index]));
+        end
+      end
+    endfunction
+
+    // Slots holding a rule in either generation, per table.
+    function void occupancy_check(chn_eng_cmd_rec rec);
+      for (int table_index = 0; table_index < num_tables; table_index++) begin
+        if (32'(vif.eng_csr_occupancy[table_index]) != model.occupied[table_index]) begin
+          error($sformatf("after %s table %0d occupancy is %0d, the tables hold %0d", describe(rec),
+                          table_index, vif.eng_csr_occupancy[table_index],
+                          model.occupied[table_index]));
         end
       end
     endfunction

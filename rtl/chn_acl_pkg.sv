@@ -18,6 +18,7 @@ package chn_acl_pkg;
   localparam int unsigned NUM_WAYS = 2;
   localparam int unsigned SLOTS_PER_BUCKET = 4;
   localparam int unsigned SLOTS_PER_ROW = NUM_WAYS * SLOTS_PER_BUCKET;
+  localparam int unsigned OCC_W = $clog2(MAX_ROWS_PER_WAY * SLOTS_PER_ROW + 1);  // slots of a table
 
   // ---------------------------------------------------------------------------
   // HEADER AND RESULT STREAMS
@@ -267,6 +268,12 @@ package chn_acl_pkg;
     logic [NUM_GENS-1:0] valid_en;  // generation bits written
     chn_entry_t          entry;
   } chn_tbl_wr_t;
+
+  typedef struct packed {
+    logic             way;
+    logic [ROW_W-1:0] row;
+    logic [1:0]       slot;
+  } chn_slot_loc_t;
 
   // A sync write copies, in every entry, the other generation bit into the
   // one named by valid_en.

@@ -252,6 +252,11 @@ module chn_acl_top
   // ---------------------------------------------------------------------------
   // UPDATE ENGINE
   // ---------------------------------------------------------------------------
+  // The occupancy counts have no reader in the command and status unit yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_TABLES-1:0][OCC_W-1:0] eng_csr_occupancy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   chn_update_engine #(
       .NUM_TABLES      (NUM_TABLES),
       .ROWS_PER_WAY    (ROWS_PER_WAY),
@@ -267,13 +272,14 @@ module chn_acl_top
       .csr_eng_sts_ready    (csr_eng_sts_ready),
       .eng_csr_sts          (eng_csr_sts),
       .csr_eng_kick_bound   (csr_eng_kick_bound),
+      .eng_csr_occupancy    (eng_csr_occupancy),
       .eng_hash_probe_valid (eng_hash_probe_valid),
       .hash_eng_probe_ready (hash_eng_probe_ready),
       .eng_hash_probe       (eng_hash_probe),
       .eng_adm_probe_waiting(eng_adm_probe_waiting),
-      .probe_rsp_valid_s20  (meta_s20.probe),
-      .tbl_eng_rsp_s20      (tbl_eng_rsp_s20),
-      .ovf_eng_match_s20    (ovf_eng_match_s20),
+      .probe_rsp_valid_s21  (meta_s20.probe),
+      .tbl_eng_rsp_s21      (tbl_eng_rsp_s20),
+      .ovf_eng_match_s21    (ovf_eng_match_s20),
       .ovf_eng_valid        (ovf_eng_valid),
       .eng_tbl_wr           (eng_tbl_wr),
       .eng_tbl_sync_bits    (eng_tbl_sync_bits),

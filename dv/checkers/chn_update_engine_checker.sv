@@ -20,7 +20,7 @@ module chn_update_engine_checker
     input logic                              hash_eng_probe_ready,
     input chn_probe_t                        eng_hash_probe,
     input logic                              eng_adm_probe_waiting,
-    input logic                              probe_rsp_valid_s20,
+    input logic                              probe_rsp_valid_s21,
     input chn_tbl_wr_t                       eng_tbl_wr,
     input chn_ovf_wr_t                       eng_ovf_wr,
     input logic                              eng_gen,
@@ -29,33 +29,34 @@ module chn_update_engine_checker
     // engine internals
     input logic           [ROWS_PER_WAY-1:0] dirty_rows,
     input logic           [KICK_BOUND_W-1:0] path_length,
-    input logic           [KICK_BOUND_W-1:0] kick_steps_q,
-    input logic           [KICK_BOUND_W-1:0] kick_bound_q
+    input logic           [KICK_BOUND_W-1:0] kick_steps,
+    input logic           [KICK_BOUND_W-1:0] kick_bound
 );
 
   localparam int unsigned ROW_BITS = $clog2(ROWS_PER_WAY);
   localparam int unsigned SINCE_W = $clog2(DRAIN_CYCLES + 2);
 
-  logic                          tbl_sync;
-  logic                          ovf_sync;
-  logic                          entry_write;
-  logic                          probe_accept;
-  logic                          probe_stall;
-  logic                          sts_stall;
-  logic                          desc_changed;
-  logic       [   PROBE_LAT-1:0] accept_q;
-  logic       [     SINCE_W-1:0] since_flip_q;
-  logic                          gen_seen_q;
-  logic                          probe_stall_q;
-  logic                          sts_stall_q;
-  logic                          tbl_sync_q;
-  logic                          entry_write_q;
-  logic                          desc_changed_q;
-  chn_probe_t                    probe_prev_q;
-  chn_sts_t                      sts_prev_q;
-  logic       [ROWS_PER_WAY-1:0] dirty_prev_q;
-  logic       [    ROW_BITS-1:0] write_row_q;
-  chn_desc_t  [  NUM_TABLES-1:0] desc_prev_q;
+  logic                              tbl_sync;
+  logic                              ovf_sync;
+  logic                              entry_write;
+  logic                              probe_accept;
+  logic                              probe_stall;
+  logic                              sts_stall;
+  logic                              desc_changed;
+  logic           [   PROBE_LAT-1:0] accept_q;
+  logic           [     SINCE_W-1:0] since_flip_q;
+  logic                              gen_seen_q;
+  logic                              probe_stall_q;
+  logic                              sts_stall_q;
+  logic                              tbl_sync_q;
+  logic                              entry_write_q;
+  logic                              desc_changed_q;
+  chn_probe_t                        probe_prev_q;
+  chn_sts_t                          sts_prev_q;
+  logic           [ROWS_PER_WAY-1:0] dirty_prev_q;
+  logic           [    ROW_BITS-1:0] write_row_q;
+  chn_desc_t      [  NUM_TABLES-1:0] desc_prev_q;
+  chn_eng_state_e                    state_prev_q;
 
   assign tbl_sync = eng_tbl_wr.en && eng_tbl_wr.sync;
   assign ovf_sync = eng_ovf_wr.en && eng_ovf_wr.sync;
@@ -79,6 +80,7 @@ module chn_update_engine_checker
       entry_write_q <= 1'b0;
       desc_changed_q <= 1'b0;
       desc_prev_q <= '0;
+      state_prev_q <= ENG_INIT;
     end else begin
       accept_q   <= {accept_q[PROBE_LAT-2:0], probe_accept};
       gen_seen_q <= eng_gen;
@@ -94,6 +96,7 @@ module chn_update_engine_checker
       entry_write_q <= entry_write;
       desc_changed_q <= desc_changed;
       desc_prev_q <= eng_tbl_desc;
+      state_prev_q <= eng_state;
     end
   end
 
@@ -117,7 +120,7 @@ module chn_update_engine_checker
 
   a_probe_response_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      probe_rsp_valid_s20 == accept_q[PROBE_LAT-1]);
+      probe_rsp_valid_s21 == accept_q[PROBE_LAT-1]);
 
   // One probe outstanding, and no write while it is in flight
   a_one_probe_outstanding :
@@ -190,21 +193,29 @@ module chn_update_engine_checker
   a_entry_write_marks_dirty :
   assert property (@(posedge clk) disable iff (!rst_n) entry_write_q |-> dirty_rows[write_row_q]);
 
+  a_sync_probes_dirty_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_state == ENG_SYNC && eng_hash_probe_valid
+      |-> eng_hash_probe.row_mode && dirty_rows[eng_hash_probe.row[ROW_BITS-1:0]]);
+
+  a_sync_ends_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_prev_q == ENG_SYNC && eng_state != ENG_SYNC |-> dirty_rows == '0);
+
   // ---------------------------------------------------------------------------
   // KICK PATH AND DESCRIPTORS
   // ---------------------------------------------------------------------------
   a_path_within_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) path_length <= kick_bound_q);
+  assert property (@(posedge clk) disable iff (!rst_n) path_length <= kick_bound);
 
   a_steps_within_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) kick_steps_q <= kick_bound_q);
+  assert property (@(posedge clk) disable iff (!rst_n) kick_steps <= kick_bound);
 
   a_path_within_steps :
-  assert property (@(posedge clk) disable iff (!rst_n) path_length <= kick_steps_q);
+  assert property (@(posedge clk) disable iff (!rst_n) path_length <= kick_steps);
 
   a_bound_within_max :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      kick_bound_q <= KICK_BOUND_W'(KICK_BOUND_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n) kick_bound <= KICK_BOUND_W'(KICK_BOUND_MAX));
 
   // The mask registers in mask-and-hash follow a descriptor one cycle later.
   a_desc_settles_before_probe :

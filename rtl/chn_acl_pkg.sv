@@ -397,7 +397,6 @@ package chn_acl_pkg;
 
   localparam int unsigned COUNT_W = 48;
   localparam int unsigned COUNT_HI_W = COUNT_W - CSR_DATA_W;
-  localparam int unsigned OCC_W = 12;
 
   localparam logic [KICK_BOUND_W-1:0] KICK_BOUND_RESET = KICK_BOUND_W'(KICK_BOUND_MAX);
 

@@ -252,11 +252,6 @@ module chn_acl_top
   // ---------------------------------------------------------------------------
   // UPDATE ENGINE
   // ---------------------------------------------------------------------------
-  // The occupancy counts have no reader in the command and status unit yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_TABLES-1:0][OCC_W-1:0] eng_csr_occupancy;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   chn_update_engine #(
       .NUM_TABLES      (NUM_TABLES),
       .ROWS_PER_WAY    (ROWS_PER_WAY),
@@ -335,8 +330,5 @@ module chn_acl_top
       .ovf_csr_valid     (ovf_eng_valid),
       .eng_csr_occupancy (eng_csr_occupancy)
   );
-
-  // The update engine does not export its occupancy counts yet.
-  assign eng_csr_occupancy = '0;
 
 endmodule

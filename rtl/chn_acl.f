@@ -10,6 +10,7 @@ rtl/chn_ext_walk_step.sv
 rtl/chn_key_extract.sv
 rtl/chn_mask_hash.sv
 rtl/chn_ram_1r1w.sv
+rtl/chn_write_forward.sv
 rtl/chn_tuple_table.sv
 rtl/chn_overflow.sv
 rtl/chn_resolver.sv

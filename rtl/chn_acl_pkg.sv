@@ -41,11 +41,11 @@ package chn_acl_pkg;
   // latency exactly so that results leave in header order.
   localparam int unsigned ADMIT_LAT = 1;  // s0  -> s1
   localparam int unsigned EXTRACT_LAT = 12;  // s1  -> s13
-  localparam int unsigned HASH_LAT = 3;  // s13 -> s16
-  localparam int unsigned TABLE_LAT = 4;  // s16 -> s20
-  localparam int unsigned OVF_LAT = 6;  // s14 -> s20
-  localparam int unsigned RESOLVE_LAT = 5;  // s20 -> s25
-  localparam int unsigned RESULT_LAT = 2;  // s25 -> s27
+  localparam int unsigned HASH_LAT = 3;  // s16 -> s19
+  localparam int unsigned TABLE_LAT = 2;  // s19 -> s21
+  localparam int unsigned OVF_LAT = 4;  // s17 -> s21
+  localparam int unsigned RESOLVE_LAT = 5;  // s21 -> s26
+  localparam int unsigned RESULT_LAT = 2;  // s26 -> s28
 
   localparam int unsigned PIPE_DEPTH = ADMIT_LAT + EXTRACT_LAT + HASH_LAT + TABLE_LAT
       + RESOLVE_LAT + RESULT_LAT;
@@ -53,7 +53,7 @@ package chn_acl_pkg;
   localparam int unsigned CREDIT_LIMIT = PIPE_DEPTH + CREDIT_RETURN_LAT;
   localparam int unsigned CREDIT_W = $clog2(CREDIT_LIMIT + 1);
 
-  // probe injected in s13, response seen by the engine in s20
+  // probe injected in s16, response seen by the engine in s21
   localparam int unsigned PROBE_LAT = HASH_LAT + TABLE_LAT;
 
   // cycles after a generation flip until no header with the old tag can
@@ -267,6 +267,29 @@ package chn_acl_pkg;
     logic [NUM_GENS-1:0] valid_en;  // generation bits written
     chn_entry_t          entry;
   } chn_tbl_wr_t;
+
+  // The part of a table write that a read of the same row in the same cycle
+  // merges into its data, one cycle later.
+  typedef struct packed {
+    logic                sync;
+    logic [1:0]          slot;
+    logic                entry_en;
+    logic [NUM_GENS-1:0] valid_en;
+    chn_entry_t          entry;
+  } chn_tbl_fwd_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // enable, table, way and row
+  function automatic chn_tbl_fwd_t chn_tbl_fwd(chn_tbl_wr_t write);
+    return
+    '{
+        sync: write.sync,
+        slot: write.slot,
+        entry_en: write.entry_en,
+        valid_en: write.valid_en,
+        entry: write.entry
+    }
+    ;
+  endfunction
 
   // A sync write copies, in every entry, the other generation bit into the
   // one named by valid_en.

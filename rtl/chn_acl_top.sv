@@ -62,30 +62,36 @@ module chn_acl_top
   chn_hdr_user_t                                                       adm_ext_user_s1;
 
   // extractor to mask and hash
-  chn_meta_t                                                           ext_hash_meta_s13;
-  chn_key_t                                                            ext_hash_key_s13;
+  chn_meta_t                                                           ext_hash_meta_s16;
+  chn_key_t                                                            ext_hash_key_s16;
 
   // mask and hash to overflow and tables
-  chn_meta_t                                                           hash_ovf_meta_s14;
-  chn_key_t                                                            hash_ovf_key_s14;
-  chn_desc_t                                                           hash_ovf_desc_s14;
-  chn_meta_t                                                           hash_tbl_meta_s16;
-  chn_key_t       [      NUM_TABLES-1:0]                               hash_tbl_key_s16;
-  logic           [      NUM_TABLES-1:0][     NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s16;
-  logic                                                                hash_tbl_readback_way_s16;
-  logic           [                 1:0]                               hash_tbl_readback_slot_s16;
+  chn_meta_t                                                           hash_ovf_meta_s17;
+  chn_key_t                                                            hash_ovf_key_s17;
+  chn_desc_t                                                           hash_ovf_desc_s17;
+  chn_meta_t                                                           hash_tbl_meta_s19;
+  logic           [      NUM_TABLES-1:0][     NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19;
+  logic                                                                hash_tbl_readback_way_s19;
+  logic           [                 1:0]                               hash_tbl_readback_slot_s19;
+  chn_key_t                                                            hash_tbl_key_s20;
+  chn_key_t       [      NUM_TABLES-1:0]                               hash_tbl_mask;
+
+  // write forwarding to tables
+  chn_tbl_fwd_t                                                        fwd_tbl_wr_s20;
+  logic           [      NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            fwd_tbl_sync_bits_s20;
+  logic           [      NUM_TABLES-1:0][     NUM_WAYS-1:0]            fwd_tbl_hit_s20;
 
   // tables and overflow to resolver and engine
-  chn_meta_t                                                           meta_s20;
-  chn_hit_t       [      NUM_TABLES-1:0]                               tbl_rsv_hit_s20;
-  chn_probe_rsp_t [      NUM_TABLES-1:0]                               tbl_eng_rsp_s20;
-  chn_hit_t                                                            ovf_rsv_hit_s20;
-  logic           [OVERFLOW_ENTRIES-1:0]                               ovf_eng_match_s20;
+  chn_meta_t                                                           meta_s21;
+  chn_hit_t       [      NUM_TABLES-1:0]                               tbl_rsv_hit_s21;
+  chn_probe_rsp_t [      NUM_TABLES-1:0]                               tbl_eng_rsp_s21;
+  chn_hit_t                                                            ovf_rsv_hit_s21;
+  logic           [OVERFLOW_ENTRIES-1:0]                               ovf_eng_match_s21;
   logic           [OVERFLOW_ENTRIES-1:0][     NUM_GENS-1:0]            ovf_eng_valid;
 
   // resolver to result
-  chn_meta_t                                                           rsv_res_meta_s25;
-  chn_winner_t                                                         rsv_res_winner_s25;
+  chn_meta_t                                                           rsv_res_meta_s26;
+  chn_winner_t                                                         rsv_res_winner_s26;
   logic                                                                res_adm_credit_return;
 
   // engine
@@ -142,8 +148,8 @@ module chn_acl_top
       .adm_ext_gen_s1   (adm_ext_gen_s1),
       .adm_ext_data_s1  (adm_ext_data_s1),
       .adm_ext_user_s1  (adm_ext_user_s1),
-      .ext_hash_meta_s13(ext_hash_meta_s13),
-      .ext_hash_key_s13 (ext_hash_key_s13)
+      .ext_hash_meta_s13(ext_hash_meta_s16),
+      .ext_hash_key_s13 (ext_hash_key_s16)
   );
 
   // ---------------------------------------------------------------------------
@@ -155,20 +161,39 @@ module chn_acl_top
   ) u_mask_hash (
       .clk                       (clk),
       .rst_n                     (rst_sync_n),
-      .ext_hash_meta_s13         (ext_hash_meta_s13),
-      .ext_hash_key_s13          (ext_hash_key_s13),
+      .ext_hash_meta_s16         (ext_hash_meta_s16),
+      .ext_hash_key_s16          (ext_hash_key_s16),
       .eng_hash_probe_valid      (eng_hash_probe_valid),
       .hash_eng_probe_ready      (hash_eng_probe_ready),
       .eng_hash_probe            (eng_hash_probe),
       .eng_hash_tbl_desc         (eng_tbl_desc),
-      .hash_ovf_meta_s14         (hash_ovf_meta_s14),
-      .hash_ovf_key_s14          (hash_ovf_key_s14),
-      .hash_ovf_desc_s14         (hash_ovf_desc_s14),
-      .hash_tbl_meta_s16         (hash_tbl_meta_s16),
-      .hash_tbl_key_s16          (hash_tbl_key_s16),
-      .hash_tbl_row_s16          (hash_tbl_row_s16),
-      .hash_tbl_readback_way_s16 (hash_tbl_readback_way_s16),
-      .hash_tbl_readback_slot_s16(hash_tbl_readback_slot_s16)
+      .hash_ovf_meta_s17         (hash_ovf_meta_s17),
+      .hash_ovf_key_s17          (hash_ovf_key_s17),
+      .hash_ovf_desc_s17         (hash_ovf_desc_s17),
+      .hash_tbl_meta_s19         (hash_tbl_meta_s19),
+      .hash_tbl_row_s19          (hash_tbl_row_s19),
+      .hash_tbl_readback_way_s19 (hash_tbl_readback_way_s19),
+      .hash_tbl_readback_slot_s19(hash_tbl_readback_slot_s19),
+      .hash_tbl_key_s20          (hash_tbl_key_s20),
+      .hash_tbl_mask             (hash_tbl_mask)
+  );
+
+  // ---------------------------------------------------------------------------
+  // WRITE FORWARDING
+  // ---------------------------------------------------------------------------
+  chn_write_forward #(
+      .NUM_TABLES  (NUM_TABLES),
+      .ROWS_PER_WAY(ROWS_PER_WAY)
+  ) u_write_forward (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .hash_tbl_meta_s19    (hash_tbl_meta_s19),
+      .hash_tbl_row_s19     (hash_tbl_row_s19),
+      .eng_tbl_wr           (eng_tbl_wr),
+      .eng_tbl_sync_bits    (eng_tbl_sync_bits),
+      .fwd_tbl_wr_s20       (fwd_tbl_wr_s20),
+      .fwd_tbl_sync_bits_s20(fwd_tbl_sync_bits_s20),
+      .fwd_tbl_hit_s20      (fwd_tbl_hit_s20)
   );
 
   // ---------------------------------------------------------------------------
@@ -181,15 +206,19 @@ module chn_acl_top
     ) u_tuple_table (
         .clk                       (clk),
         .rst_n                     (rst_sync_n),
-        .hash_tbl_meta_s16         (hash_tbl_meta_s16),
-        .hash_tbl_key_s16          (hash_tbl_key_s16[table_index]),
-        .hash_tbl_row_s16          (hash_tbl_row_s16[table_index]),
-        .hash_tbl_readback_way_s16 (hash_tbl_readback_way_s16),
-        .hash_tbl_readback_slot_s16(hash_tbl_readback_slot_s16),
+        .hash_tbl_meta_s19         (hash_tbl_meta_s19),
+        .hash_tbl_row_s19          (hash_tbl_row_s19[table_index]),
+        .hash_tbl_readback_way_s19 (hash_tbl_readback_way_s19),
+        .hash_tbl_readback_slot_s19(hash_tbl_readback_slot_s19),
+        .hash_tbl_key_s20          (hash_tbl_key_s20),
+        .hash_tbl_mask             (hash_tbl_mask[table_index]),
         .eng_tbl_wr                (eng_tbl_wr),
         .eng_tbl_sync_bits         (eng_tbl_sync_bits[table_index]),
-        .tbl_rsv_hit_s20           (tbl_rsv_hit_s20[table_index]),
-        .tbl_eng_rsp_s20           (tbl_eng_rsp_s20[table_index]),
+        .fwd_tbl_wr_s20            (fwd_tbl_wr_s20),
+        .fwd_tbl_sync_bits_s20     (fwd_tbl_sync_bits_s20[table_index]),
+        .fwd_tbl_hit_s20           (fwd_tbl_hit_s20[table_index]),
+        .tbl_rsv_hit_s21           (tbl_rsv_hit_s21[table_index]),
+        .tbl_eng_rsp_s21           (tbl_eng_rsp_s21[table_index]),
         .tbl_init_done             (tbl_init_done[table_index])
     );
   end
@@ -200,8 +229,8 @@ module chn_acl_top
   ) u_meta_delay (
       .clk     (clk),
       .rst_n   (rst_sync_n),
-      .data_in (hash_tbl_meta_s16),
-      .data_out(meta_s20)
+      .data_in (hash_tbl_meta_s19),
+      .data_out(meta_s21)
   );
 
   // ---------------------------------------------------------------------------
@@ -212,12 +241,12 @@ module chn_acl_top
   ) u_overflow (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .hash_ovf_meta_s14(hash_ovf_meta_s14),
-      .hash_ovf_key_s14 (hash_ovf_key_s14),
-      .hash_ovf_desc_s14(hash_ovf_desc_s14),
+      .hash_ovf_meta_s17(hash_ovf_meta_s17),
+      .hash_ovf_key_s17 (hash_ovf_key_s17),
+      .hash_ovf_desc_s17(hash_ovf_desc_s17),
       .eng_ovf_wr       (eng_ovf_wr),
-      .ovf_rsv_hit_s20  (ovf_rsv_hit_s20),
-      .ovf_eng_match_s20(ovf_eng_match_s20),
+      .ovf_rsv_hit_s21  (ovf_rsv_hit_s21),
+      .ovf_eng_match_s21(ovf_eng_match_s21),
       .ovf_eng_valid    (ovf_eng_valid)
   );
 
@@ -229,18 +258,18 @@ module chn_acl_top
   ) u_resolver (
       .clk               (clk),
       .rst_n             (rst_sync_n),
-      .meta_s20          (meta_s20),
-      .tbl_rsv_hit_s20   (tbl_rsv_hit_s20),
-      .ovf_rsv_hit_s20   (ovf_rsv_hit_s20),
-      .rsv_res_meta_s25  (rsv_res_meta_s25),
-      .rsv_res_winner_s25(rsv_res_winner_s25)
+      .meta_s21          (meta_s21),
+      .tbl_rsv_hit_s21   (tbl_rsv_hit_s21),
+      .ovf_rsv_hit_s21   (ovf_rsv_hit_s21),
+      .rsv_res_meta_s26  (rsv_res_meta_s26),
+      .rsv_res_winner_s26(rsv_res_winner_s26)
   );
 
   chn_result u_result (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
-      .rsv_res_meta_s25     (rsv_res_meta_s25),
-      .rsv_res_winner_s25   (rsv_res_winner_s25),
+      .rsv_res_meta_s26     (rsv_res_meta_s26),
+      .rsv_res_winner_s26   (rsv_res_winner_s26),
       .csr_res_exc_action   (csr_res_exc_action),
       .m_res_tvalid         (m_res_tvalid),
       .m_res_tready         (m_res_tready),
@@ -270,9 +299,9 @@ module chn_acl_top
       .hash_eng_probe_ready (hash_eng_probe_ready),
       .eng_hash_probe       (eng_hash_probe),
       .eng_adm_probe_waiting(eng_adm_probe_waiting),
-      .probe_rsp_valid_s20  (meta_s20.probe),
-      .tbl_eng_rsp_s20      (tbl_eng_rsp_s20),
-      .ovf_eng_match_s20    (ovf_eng_match_s20),
+      .probe_rsp_valid_s20  (meta_s21.probe),
+      .tbl_eng_rsp_s20      (tbl_eng_rsp_s21),
+      .ovf_eng_match_s20    (ovf_eng_match_s21),
       .ovf_eng_valid        (ovf_eng_valid),
       .eng_tbl_wr           (eng_tbl_wr),
       .eng_tbl_sync_bits    (eng_tbl_sync_bits),

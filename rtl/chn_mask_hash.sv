@@ -9,23 +9,24 @@ module chn_mask_hash
     input  logic                                                 clk,
     input  logic                                                 rst_n,
     // header from the extractor
-    input  chn_meta_t                                            ext_hash_meta_s13,
-    input  chn_key_t                                             ext_hash_key_s13,
+    input  chn_meta_t                                            ext_hash_meta_s16,
+    input  chn_key_t                                             ext_hash_key_s16,
     // probe from the engine
     input  logic                                                 eng_hash_probe_valid,
     output logic                                                 hash_eng_probe_ready,
     input  chn_probe_t                                           eng_hash_probe,
     input  chn_desc_t  [NUM_TABLES-1:0]                          eng_hash_tbl_desc,
     // to the overflow array
-    output chn_meta_t                                            hash_ovf_meta_s14,
-    output chn_key_t                                             hash_ovf_key_s14,
-    output chn_desc_t                                            hash_ovf_desc_s14,
+    output chn_meta_t                                            hash_ovf_meta_s17,
+    output chn_key_t                                             hash_ovf_key_s17,
+    output chn_desc_t                                            hash_ovf_desc_s17,
     // to the tables
-    output chn_meta_t                                            hash_tbl_meta_s16,
-    output chn_key_t   [NUM_TABLES-1:0]                          hash_tbl_key_s16,
-    output logic       [NUM_TABLES-1:0][NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s16,
-    output logic                                                 hash_tbl_readback_way_s16,
-    output logic       [           1:0]                          hash_tbl_readback_slot_s16
+    output chn_meta_t                                            hash_tbl_meta_s19,
+    output logic       [NUM_TABLES-1:0][NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19,
+    output logic                                                 hash_tbl_readback_way_s19,
+    output logic       [           1:0]                          hash_tbl_readback_slot_s19,
+    output chn_key_t                                             hash_tbl_key_s20,
+    output chn_key_t   [NUM_TABLES-1:0]                          hash_tbl_mask
 );
 
   localparam int unsigned ROW_BITS = $clog2(ROWS_PER_WAY);
@@ -62,99 +63,99 @@ module chn_mask_hash
   end
 
   // ---------------------------------------------------------------------------
-  // S13 INPUT MUX
+  // S16 INPUT MUX
   // ---------------------------------------------------------------------------
-  logic            header_s13;
-  logic            probe_take_s13;
-  chn_meta_t       meta_s14;
-  chn_key_t        key_s14;
-  chn_desc_t       desc_s14;
-  logic            row_mode_s14;
-  row_t            probe_row_s14;
-  logic            readback_way_s14;
-  logic      [1:0] readback_slot_s14;
+  logic            header_s16;
+  logic            probe_take_s16;
+  chn_meta_t       meta_s17;
+  chn_key_t        key_s17;
+  chn_desc_t       desc_s17;
+  logic            row_mode_s17;
+  row_t            probe_row_s17;
+  logic            readback_way_s17;
+  logic      [1:0] readback_slot_s17;
 
-  assign header_s13 = ext_hash_meta_s13.valid;
-  assign hash_eng_probe_ready = !header_s13;
-  assign probe_take_s13 = eng_hash_probe_valid && !header_s13;
+  assign header_s16 = ext_hash_meta_s16.valid;
+  assign hash_eng_probe_ready = !header_s16;
+  assign probe_take_s16 = eng_hash_probe_valid && !header_s16;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meta_s14 <= '0;
-    end else if (header_s13) begin
-      meta_s14       <= ext_hash_meta_s13;
-      meta_s14.probe <= 1'b0;
+      meta_s17 <= '0;
+    end else if (header_s16) begin
+      meta_s17       <= ext_hash_meta_s16;
+      meta_s17.probe <= 1'b0;
     end else begin
-      meta_s14 <= '{valid: 1'b0, probe: probe_take_s13, gen: 1'b0, exc_class: EXC_NONE};
+      meta_s17 <= '{valid: 1'b0, probe: probe_take_s16, gen: 1'b0, exc_class: EXC_NONE};
     end
   end
 
   always_ff @(posedge clk) begin
-    if (header_s13) begin
-      key_s14           <= ext_hash_key_s13;
-      desc_s14          <= '0;
-      row_mode_s14      <= 1'b0;
-      probe_row_s14     <= '0;
-      readback_way_s14  <= 1'b0;
-      readback_slot_s14 <= '0;
-    end else if (probe_take_s13) begin
-      key_s14           <= eng_hash_probe.key;
-      desc_s14          <= eng_hash_probe.desc;
-      row_mode_s14      <= eng_hash_probe.row_mode;
-      probe_row_s14     <= eng_hash_probe.row[ROW_BITS-1:0];
-      readback_way_s14  <= eng_hash_probe.readback_way;
-      readback_slot_s14 <= eng_hash_probe.readback_slot;
+    if (header_s16) begin
+      key_s17           <= ext_hash_key_s16;
+      desc_s17          <= '0;
+      row_mode_s17      <= 1'b0;
+      probe_row_s17     <= '0;
+      readback_way_s17  <= 1'b0;
+      readback_slot_s17 <= '0;
+    end else if (probe_take_s16) begin
+      key_s17           <= eng_hash_probe.key;
+      desc_s17          <= eng_hash_probe.desc;
+      row_mode_s17      <= eng_hash_probe.row_mode;
+      probe_row_s17     <= eng_hash_probe.row[ROW_BITS-1:0];
+      readback_way_s17  <= eng_hash_probe.readback_way;
+      readback_slot_s17 <= eng_hash_probe.readback_slot;
     end
   end
 
-  assign hash_ovf_meta_s14 = meta_s14;
-  assign hash_ovf_key_s14  = key_s14;
-  assign hash_ovf_desc_s14 = desc_s14;
+  assign hash_ovf_meta_s17 = meta_s17;
+  assign hash_ovf_key_s17  = key_s17;
+  assign hash_ovf_desc_s17 = desc_s17;
 
   // ---------------------------------------------------------------------------
-  // S14 MASK AND GROUP PARITIES
+  // S17 MASK AND GROUP PARITIES
   // ---------------------------------------------------------------------------
-  chn_meta_t                                                               meta_s15;
-  chn_key_t                                                                key_s15;
-  logic                                                                    row_mode_s15;
-  row_t                                                                    probe_row_s15;
-  logic                                                                    readback_way_s15;
-  logic      [           1:0]                                              readback_slot_s15;
-  logic      [NUM_TABLES-1:0][NUM_WAYS-1:0][HASH_GROUPS-1:0][ROW_BITS-1:0] parity_s15;
-  logic                                                                    load_s15;
+  chn_meta_t                                                               meta_s18;
+  chn_key_t                                                                key_s18;
+  logic                                                                    row_mode_s18;
+  row_t                                                                    probe_row_s18;
+  logic                                                                    readback_way_s18;
+  logic      [           1:0]                                              readback_slot_s18;
+  logic      [NUM_TABLES-1:0][NUM_WAYS-1:0][HASH_GROUPS-1:0][ROW_BITS-1:0] parity_s18;
+  logic                                                                    load_s18;
 
-  assign load_s15 = meta_s14.valid || meta_s14.probe;
+  assign load_s18 = meta_s17.valid || meta_s17.probe;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meta_s15 <= '0;
+      meta_s18 <= '0;
     end else begin
-      meta_s15 <= meta_s14;
+      meta_s18 <= meta_s17;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load_s15) begin
-      key_s15           <= key_s14;
-      row_mode_s15      <= row_mode_s14;
-      probe_row_s15     <= probe_row_s14;
-      readback_way_s15  <= readback_way_s14;
-      readback_slot_s15 <= readback_slot_s14;
+    if (load_s18) begin
+      key_s18           <= key_s17;
+      row_mode_s18      <= row_mode_s17;
+      probe_row_s18     <= probe_row_s17;
+      readback_way_s18  <= readback_way_s17;
+      readback_slot_s18 <= readback_slot_s17;
     end
   end
 
   for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_table
-    logic [KEY_W-1:0] masked_key_s14;
+    logic [KEY_W-1:0] masked_key_s17;
 
-    assign masked_key_s14 = key_s14 & mask_q[table_index];
+    assign masked_key_s17 = key_s17 & mask_q[table_index];
 
     for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
       for (genvar group = 0; group < HASH_GROUPS; group++) begin : g_group
         for (genvar row_bit = 0; row_bit < ROW_BITS; row_bit++) begin : g_bit
           always_ff @(posedge clk) begin
-            if (load_s15) begin
-              parity_s15[table_index][way][group][row_bit] <= ^(
-                  masked_key_s14[group*GROUP_W+:GROUP_W]
+            if (load_s18) begin
+              parity_s18[table_index][way][group][row_bit] <= ^(
+                  masked_key_s17[group*GROUP_W+:GROUP_W]
                   & H3_COLUMN[table_index][way][row_bit][group*GROUP_W+:GROUP_W]);
             end
           end
@@ -164,66 +165,78 @@ module chn_mask_hash
   end
 
   // ---------------------------------------------------------------------------
-  // S15 ROW REGISTERS
+  // S18 ROW REGISTERS
   // ---------------------------------------------------------------------------
-  chn_meta_t                                meta_s16;
-  chn_key_t                                 key_s16;
-  logic                                     readback_way_s16;
-  logic      [           1:0]               readback_slot_s16;
-  row_t      [NUM_TABLES-1:0][NUM_WAYS-1:0] row_s16;
-  logic                                     load_s16;
+  chn_meta_t                                meta_s19;
+  chn_key_t                                 key_s19;
+  logic                                     readback_way_s19;
+  logic      [           1:0]               readback_slot_s19;
+  row_t      [NUM_TABLES-1:0][NUM_WAYS-1:0] row_s19;
+  logic                                     load_s19;
 
-  assign load_s16 = meta_s15.valid || meta_s15.probe;
+  assign load_s19 = meta_s18.valid || meta_s18.probe;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meta_s16 <= '0;
+      meta_s19 <= '0;
     end else begin
-      meta_s16 <= meta_s15;
+      meta_s19 <= meta_s18;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load_s16) begin
-      key_s16           <= key_s15;
-      readback_way_s16  <= readback_way_s15;
-      readback_slot_s16 <= readback_slot_s15;
+    if (load_s19) begin
+      key_s19           <= key_s18;
+      readback_way_s19  <= readback_way_s18;
+      readback_slot_s19 <= readback_slot_s18;
     end
   end
 
   for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_row
     for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
-      row_t hash_s15;
+      row_t hash_s18;
 
       always_comb begin
-        hash_s15 = '0;
+        hash_s18 = '0;
         for (int unsigned group = 0; group < HASH_GROUPS; group++) begin
-          hash_s15 ^= parity_s15[table_index][way][group];
+          hash_s18 ^= parity_s18[table_index][way][group];
         end
       end
 
       always_ff @(posedge clk) begin
-        if (load_s16) begin
-          row_s16[table_index][way] <= row_mode_s15 ? probe_row_s15 : hash_s15;
+        if (load_s19) begin
+          row_s19[table_index][way] <= row_mode_s18 ? probe_row_s18 : hash_s18;
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S19 COMPARE KEY
+  // ---------------------------------------------------------------------------
+  // The key stays unmasked because each table applies its own mask at its
+  // s20 compare. The mask cannot change under a key in flight because the
+  // engine changes a descriptor only while its table is empty.
+  chn_key_t key_s20;
+
+  always_ff @(posedge clk) begin
+    if (meta_s19.valid || meta_s19.probe) begin
+      key_s20 <= key_s19;
     end
   end
 
   // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
-  // The key travels unmasked and is masked at the output, which saves a
-  // 308-bit register per table. The mask cannot change under a key in flight
-  // because the engine changes a descriptor only while its table is empty.
-  assign hash_tbl_meta_s16 = meta_s16;
-  assign hash_tbl_readback_way_s16 = readback_way_s16;
-  assign hash_tbl_readback_slot_s16 = readback_slot_s16;
+  assign hash_tbl_meta_s19 = meta_s19;
+  assign hash_tbl_readback_way_s19 = readback_way_s19;
+  assign hash_tbl_readback_slot_s19 = readback_slot_s19;
+  assign hash_tbl_key_s20 = key_s20;
+  assign hash_tbl_mask = mask_q;
 
   for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_out
-    assign hash_tbl_key_s16[table_index] = key_s16 & mask_q[table_index];
     for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
-      assign hash_tbl_row_s16[table_index][way] = ROW_W'(row_s16[table_index][way]);
+      assign hash_tbl_row_s19[table_index][way] = ROW_W'(row_s19[table_index][way]);
     end
   end
 

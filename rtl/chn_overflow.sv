@@ -7,24 +7,24 @@ module chn_overflow
     input  logic                                             clk,
     input  logic                                             rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // exception class
-    input  chn_meta_t                                        hash_ovf_meta_s14,
+    input  chn_meta_t                                        hash_ovf_meta_s17,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  chn_key_t                                         hash_ovf_key_s14,
-    input  chn_desc_t                                        hash_ovf_desc_s14,
+    input  chn_key_t                                         hash_ovf_key_s17,
+    input  chn_desc_t                                        hash_ovf_desc_s17,
     input  chn_ovf_wr_t                                      eng_ovf_wr,
-    output chn_hit_t                                         ovf_rsv_hit_s20,
-    output logic        [OVERFLOW_ENTRIES-1:0]               ovf_eng_match_s20,
+    output chn_hit_t                                         ovf_rsv_hit_s21,
+    output logic        [OVERFLOW_ENTRIES-1:0]               ovf_eng_match_s21,
     output logic        [OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0] ovf_eng_valid
 );
 
-  // The compare fills s14, the reduction has the stages from s15 to s20.
-  // Levels that do not get a stage of their own are merged into the first.
-  localparam int unsigned REDUCE_STAGES = OVF_LAT - 1;
+  // The compare fills s17 and the tree the stages s18 to s21, with its levels
+  // spread evenly over them. A shallow tree leaves stages for a tail delay.
+  localparam int unsigned TREE_STAGES = OVF_LAT - 1;
   localparam int unsigned LEVELS = $clog2(OVERFLOW_ENTRIES);
   localparam int unsigned LEAVES = 1 << LEVELS;
-  localparam int unsigned MERGED_LEVELS = (LEVELS > REDUCE_STAGES) ? LEVELS - REDUCE_STAGES : 0;
-  localparam int unsigned TREE_STAGES = LEVELS - MERGED_LEVELS;
-  localparam int unsigned TAIL_STAGES = REDUCE_STAGES - TREE_STAGES;
+  localparam int unsigned LEVELS_PER_STAGE = (LEVELS + TREE_STAGES - 1) / TREE_STAGES;
+  localparam int unsigned LEVEL_STAGES = (LEVELS + LEVELS_PER_STAGE - 1) / LEVELS_PER_STAGE;
+  localparam int unsigned TAIL_STAGES = TREE_STAGES - LEVEL_STAGES;
 
   typedef struct packed {
     chn_key_t          value;  // masked key
@@ -41,12 +41,12 @@ module chn_overflow
   // ---------------------------------------------------------------------------
   // SLOT CONTROL
   // ---------------------------------------------------------------------------
-  logic                     slot_busy_s14;
-  logic [REDUCE_STAGES-1:0] slot_header_q;  // s15 .. s19
-  logic [REDUCE_STAGES-1:0] slot_probe_q;
-  logic [REDUCE_STAGES-1:0] slot_busy_q;
+  logic                   slot_busy_s17;
+  logic [TREE_STAGES-1:0] slot_header_q;  // s18 .. s20
+  logic [TREE_STAGES-1:0] slot_probe_q;
+  logic [TREE_STAGES-1:0] slot_busy_q;
 
-  assign slot_busy_s14 = hash_ovf_meta_s14.valid || hash_ovf_meta_s14.probe;
+  assign slot_busy_s17 = hash_ovf_meta_s17.valid || hash_ovf_meta_s17.probe;
   assign slot_busy_q   = slot_header_q | slot_probe_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -54,8 +54,8 @@ module chn_overflow
       slot_header_q <= '0;
       slot_probe_q  <= '0;
     end else begin
-      slot_header_q <= {slot_header_q[REDUCE_STAGES-2:0], hash_ovf_meta_s14.valid};
-      slot_probe_q  <= {slot_probe_q[REDUCE_STAGES-2:0], hash_ovf_meta_s14.probe};
+      slot_header_q <= {slot_header_q[TREE_STAGES-2:0], hash_ovf_meta_s17.valid};
+      slot_probe_q  <= {slot_probe_q[TREE_STAGES-2:0], hash_ovf_meta_s17.probe};
     end
   end
 
@@ -64,10 +64,10 @@ module chn_overflow
   // ---------------------------------------------------------------------------
   chn_key_t                        write_mask;
   logic                            write_sync;
-  logic     [OVERFLOW_ENTRIES-1:0] entry_hit_s14;
-  logic     [OVERFLOW_ENTRIES-1:0] entry_match_s14;
-  logic     [OVERFLOW_ENTRIES-1:0] entry_hit_s15;
-  chn_hit_t [          LEAVES-1:0] leaf_s15;
+  logic     [OVERFLOW_ENTRIES-1:0] entry_hit_s17;
+  logic     [OVERFLOW_ENTRIES-1:0] entry_match_s17;
+  logic     [OVERFLOW_ENTRIES-1:0] entry_hit_s18;
+  chn_hit_t [          LEAVES-1:0] leaf_s18;
 
   assign write_mask = chn_desc_mask(eng_ovf_wr.desc);
   assign write_sync = eng_ovf_wr.en && eng_ovf_wr.sync;
@@ -76,7 +76,7 @@ module chn_overflow
     ovf_rule_t                rule_q;
     logic      [NUM_GENS-1:0] valid_q;
     logic                     selected;
-    logic                     key_equal_s14;
+    logic                     key_equal_s17;
 
     assign selected = eng_ovf_wr.en && !eng_ovf_wr.sync && (int'(eng_ovf_wr.index) == entry);
 
@@ -109,37 +109,37 @@ module chn_overflow
     assign ovf_eng_valid[entry] = valid_q;
 
     // ternary compare
-    assign key_equal_s14 = (hash_ovf_key_s14 & rule_q.mask) == rule_q.value;
-    assign entry_hit_s14[entry] = hash_ovf_meta_s14.valid && key_equal_s14
-        && valid_q[hash_ovf_meta_s14.gen];
-    assign entry_match_s14[entry] = hash_ovf_meta_s14.probe && key_equal_s14
-        && (rule_q.desc == hash_ovf_desc_s14) && (valid_q != '0);
+    assign key_equal_s17 = (hash_ovf_key_s17 & rule_q.mask) == rule_q.value;
+    assign entry_hit_s17[entry] = hash_ovf_meta_s17.valid && key_equal_s17
+        && valid_q[hash_ovf_meta_s17.gen];
+    assign entry_match_s17[entry] = hash_ovf_meta_s17.probe && key_equal_s17
+        && (rule_q.desc == hash_ovf_desc_s17) && (valid_q != '0);
 
     // Priority and rule index are read a cycle after the compare. This is safe
     // because the engine rewrites an entry only while both its valid bits are clear.
-    assign leaf_s15[entry].hit = entry_hit_s15[entry];
-    assign leaf_s15[entry].prio = entry_hit_s15[entry] ? rule_q.prio : '0;
-    assign leaf_s15[entry].rule = entry_hit_s15[entry] ? rule_q.rule : '0;
+    assign leaf_s18[entry].hit = entry_hit_s18[entry];
+    assign leaf_s18[entry].prio = entry_hit_s18[entry] ? rule_q.prio : '0;
+    assign leaf_s18[entry].rule = entry_hit_s18[entry] ? rule_q.rule : '0;
   end
 
   for (genvar leaf = OVERFLOW_ENTRIES; leaf < LEAVES; leaf++) begin : g_pad
-    assign leaf_s15[leaf] = '0;
+    assign leaf_s18[leaf] = '0;
   end
 
   always_ff @(posedge clk) begin
-    if (slot_busy_s14) begin
-      entry_hit_s15 <= entry_hit_s14;
+    if (slot_busy_s17) begin
+      entry_hit_s18 <= entry_hit_s17;
     end
   end
 
   // ---------------------------------------------------------------------------
   // PROBE MATCH VECTOR
   // ---------------------------------------------------------------------------
-  logic [OVF_LAT-1:0][OVERFLOW_ENTRIES-1:0] match_q;  // s15 .. s20
+  logic [OVF_LAT-1:0][OVERFLOW_ENTRIES-1:0] match_q;  // s18 .. s21
 
   always_ff @(posedge clk) begin
-    if (hash_ovf_meta_s14.probe) begin
-      match_q[0] <= entry_match_s14;
+    if (hash_ovf_meta_s17.probe) begin
+      match_q[0] <= entry_match_s17;
     end
     for (int unsigned stage = 1; stage < OVF_LAT; stage++) begin
       if (slot_probe_q[stage-1]) begin
@@ -148,7 +148,7 @@ module chn_overflow
     end
   end
 
-  assign ovf_eng_match_s20 = match_q[OVF_LAT-1];
+  assign ovf_eng_match_s21 = match_q[OVF_LAT-1];
 
   // ---------------------------------------------------------------------------
   // BEST HIT TREE
@@ -161,7 +161,7 @@ module chn_overflow
     chn_hit_t [  NODES-1:0] out_hit;
 
     if (level == 0) begin : g_leaves
-      assign in_hit = leaf_s15;
+      assign in_hit = leaf_s18;
     end else begin : g_inner
       assign in_hit = g_level[level-1].out_hit;
     end
@@ -178,30 +178,30 @@ module chn_overflow
       assign best_hit[node] = right_wins ? right : left;
     end
 
-    if (level < MERGED_LEVELS) begin : g_merged
+    if ((level + 1) % LEVELS_PER_STAGE != 0 && level + 1 < LEVELS) begin : g_comb
       assign out_hit = best_hit;
     end else begin : g_staged
       always_ff @(posedge clk) begin
-        if (slot_busy_q[level-MERGED_LEVELS]) begin
+        if (slot_busy_q[level/LEVELS_PER_STAGE]) begin
           out_hit <= best_hit;
         end
       end
     end
   end
 
-  // delay to s20 when the tree is shorter than the stages
+  // delay to s21 when the tree is shorter than the stages
   chn_hit_t [TAIL_STAGES:0] tail_hit;
 
   assign tail_hit[0] = g_level[LEVELS-1].out_hit[0];
 
   for (genvar tail = 1; tail <= TAIL_STAGES; tail++) begin : g_tail
     always_ff @(posedge clk) begin
-      if (slot_busy_q[TREE_STAGES+tail-1]) begin
+      if (slot_busy_q[LEVEL_STAGES+tail-1]) begin
         tail_hit[tail] <= tail_hit[tail-1];
       end
     end
   end
 
-  assign ovf_rsv_hit_s20 = tail_hit[TAIL_STAGES];
+  assign ovf_rsv_hit_s21 = tail_hit[TAIL_STAGES];
 
 endmodule

@@ -1,4 +1,4 @@
-// One-read one-write RAM with per-bit write mask and write-to-read forwarding.
+// One-read one-write RAM with per-bit write mask.
 module chn_ram_1r1w #(
     parameter  int unsigned WIDTH  = 64,
     parameter  int unsigned DEPTH  = 128,
@@ -19,7 +19,8 @@ module chn_ram_1r1w #(
   localparam int unsigned MACRO_W = 64;
   localparam int unsigned MACRO_ADDR_W = 7;
 
-  logic [WIDTH-1:0] array_rd_data;  // valid in the cycle after rd_en
+  // A read of the row written at the same edge returns undefined data in the
+  // written bits of a macro. The tables forward such writes themselves.
 
   // ---------------------------------------------------------------------------
   // STORAGE
@@ -40,7 +41,7 @@ module chn_ram_1r1w #(
       end
     end
 
-    assign array_rd_data = rd_data_q;
+    assign rd_data = rd_data_q;
 
   end else begin : g_macros
     localparam int unsigned COLUMNS = (WIDTH + MACRO_W - 1) / MACRO_W;
@@ -110,36 +111,7 @@ module chn_ram_1r1w #(
       end
     end
 
-    assign array_rd_data = selected_rd_data[WIDTH-1:0];
+    assign rd_data = selected_rd_data[WIDTH-1:0];
   end
-
-  // ---------------------------------------------------------------------------
-  // WRITE FORWARDING
-  // ---------------------------------------------------------------------------
-  // A write to the row being read in the same cycle is merged into the read
-  // data here, so the result never depends on the array's collision behaviour.
-  logic             forward_hit;
-  logic             forward_hit_q;
-  logic [WIDTH-1:0] forward_data_q;
-  logic [WIDTH-1:0] forward_mask_q;
-
-  assign forward_hit = rd_en && wr_en && (rd_addr == wr_addr);
-
-  always_ff @(posedge clk) begin
-    if (rd_en) begin
-      forward_hit_q <= forward_hit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (forward_hit) begin
-      forward_data_q <= wr_data;
-      forward_mask_q <= wr_mask;
-    end
-  end
-
-  assign rd_data = forward_hit_q
-      ? (array_rd_data & ~forward_mask_q) | (forward_data_q & forward_mask_q)
-      : array_rd_data;
 
 endmodule

@@ -6,11 +6,11 @@ module chn_resolver
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
-    input  chn_meta_t                    meta_s20,
-    input  chn_hit_t    [NUM_TABLES-1:0] tbl_rsv_hit_s20,
-    input  chn_hit_t                     ovf_rsv_hit_s20,
-    output chn_meta_t                    rsv_res_meta_s25,
-    output chn_winner_t                  rsv_res_winner_s25
+    input  chn_meta_t                    meta_s21,
+    input  chn_hit_t    [NUM_TABLES-1:0] tbl_rsv_hit_s21,
+    input  chn_hit_t                     ovf_rsv_hit_s21,
+    output chn_meta_t                    rsv_res_meta_s26,
+    output chn_winner_t                  rsv_res_winner_s26
 );
 
   // One compare level a stage. Unused leaves are constant misses and are
@@ -26,54 +26,54 @@ module chn_resolver
   // ---------------------------------------------------------------------------
   // METADATA
   // ---------------------------------------------------------------------------
-  chn_meta_t [LEVELS-1:0] meta_q;  // s21 .. s25
-  logic      [LEVELS-1:0] slot_busy;  // s20 .. s24
+  chn_meta_t [LEVELS-1:0] meta_q;  // s22 .. s26
+  logic      [LEVELS-1:0] slot_busy;  // s21 .. s25
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meta_q <= '0;
     end else begin
-      meta_q[0] <= meta_s20;
+      meta_q[0] <= meta_s21;
       for (int unsigned stage = 1; stage < LEVELS; stage++) begin
         meta_q[stage] <= meta_q[stage-1];
       end
     end
   end
 
-  assign slot_busy[0] = meta_s20.valid || meta_s20.probe;
+  assign slot_busy[0] = meta_s21.valid || meta_s21.probe;
 
   for (genvar stage = 1; stage < LEVELS; stage++) begin : g_busy
     assign slot_busy[stage] = meta_q[stage-1].valid || meta_q[stage-1].probe;
   end
 
-  assign rsv_res_meta_s25 = meta_q[LEVELS-1];
+  assign rsv_res_meta_s26 = meta_q[LEVELS-1];
 
   // ---------------------------------------------------------------------------
   // LEAVES
   // ---------------------------------------------------------------------------
   // Tables sit in source order and the overflow after them, so a full tie
   // goes to the lower table and the overflow loses to any table.
-  chn_winner_t [LEAVES-1:0] leaf_s20;
+  chn_winner_t [LEAVES-1:0] leaf_s21;
 
   for (genvar leaf = 0; leaf < LEAVES; leaf++) begin : g_leaf
     if (leaf < NUM_TABLES) begin : g_table
       logic hit;
 
-      assign hit = meta_s20.valid && tbl_rsv_hit_s20[leaf].hit;
-      assign leaf_s20[leaf].hit = hit;
-      assign leaf_s20[leaf].prio = hit ? tbl_rsv_hit_s20[leaf].prio : '0;
-      assign leaf_s20[leaf].rule = hit ? tbl_rsv_hit_s20[leaf].rule : '0;
-      assign leaf_s20[leaf].source = hit ? MATCH_SRC_W'(leaf) : '0;
+      assign hit = meta_s21.valid && tbl_rsv_hit_s21[leaf].hit;
+      assign leaf_s21[leaf].hit = hit;
+      assign leaf_s21[leaf].prio = hit ? tbl_rsv_hit_s21[leaf].prio : '0;
+      assign leaf_s21[leaf].rule = hit ? tbl_rsv_hit_s21[leaf].rule : '0;
+      assign leaf_s21[leaf].source = hit ? MATCH_SRC_W'(leaf) : '0;
     end else if (leaf == NUM_TABLES) begin : g_overflow
       logic hit;
 
-      assign hit = meta_s20.valid && ovf_rsv_hit_s20.hit;
-      assign leaf_s20[leaf].hit = hit;
-      assign leaf_s20[leaf].prio = hit ? ovf_rsv_hit_s20.prio : '0;
-      assign leaf_s20[leaf].rule = hit ? ovf_rsv_hit_s20.rule : '0;
-      assign leaf_s20[leaf].source = hit ? MATCH_SRC_OVERFLOW : '0;
+      assign hit = meta_s21.valid && ovf_rsv_hit_s21.hit;
+      assign leaf_s21[leaf].hit = hit;
+      assign leaf_s21[leaf].prio = hit ? ovf_rsv_hit_s21.prio : '0;
+      assign leaf_s21[leaf].rule = hit ? ovf_rsv_hit_s21.rule : '0;
+      assign leaf_s21[leaf].source = hit ? MATCH_SRC_OVERFLOW : '0;
     end else begin : g_unused
-      assign leaf_s20[leaf] = '0;
+      assign leaf_s21[leaf] = '0;
     end
   end
 
@@ -88,7 +88,7 @@ module chn_resolver
     chn_winner_t [  NODES-1:0] out_winner;
 
     if (level == 0) begin : g_leaves
-      assign in_winner = leaf_s20;
+      assign in_winner = leaf_s21;
     end else begin : g_inner
       assign in_winner = g_level[level-1].out_winner;
     end
@@ -112,6 +112,6 @@ module chn_resolver
     end
   end
 
-  assign rsv_res_winner_s25 = g_level[LEVELS-1].out_winner[0];
+  assign rsv_res_winner_s26 = g_level[LEVELS-1].out_winner[0];
 
 endmodule

@@ -5,9 +5,9 @@ module chn_result
     input  logic                        clk,
     input  logic                        rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // probe flag
-    input  chn_meta_t                   rsv_res_meta_s25,
+    input  chn_meta_t                   rsv_res_meta_s26,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  chn_winner_t                 rsv_res_winner_s25,
+    input  chn_winner_t                 rsv_res_winner_s26,
     input  logic        [2*NUM_EXC-1:0] csr_res_exc_action,
     output logic                        m_res_tvalid,
     input  logic                        m_res_tready,
@@ -22,43 +22,43 @@ module chn_result
   // ---------------------------------------------------------------------------
   // EXCEPTION OVERRIDE AND FORMAT
   // ---------------------------------------------------------------------------
-  logic        [3:0] action_index_s25;
-  chn_action_e       action_s25;
-  chn_result_t       result_s25;
+  logic        [3:0] action_index_s26;
+  chn_action_e       action_s26;
   chn_result_t       result_s26;
-  logic              result_valid_s26;
+  chn_result_t       result_s27;
+  logic              result_valid_s27;
 
-  assign action_index_s25 = {rsv_res_meta_s25.exc_class, 1'b0};
+  assign action_index_s26 = {rsv_res_meta_s26.exc_class, 1'b0};
 
   always_comb begin
-    action_s25 = ACT_CLASSIFY;
-    if (rsv_res_meta_s25.exc_class != EXC_NONE) begin
-      action_s25 = chn_action_e'(csr_res_exc_action[action_index_s25+:2]);
+    action_s26 = ACT_CLASSIFY;
+    if (rsv_res_meta_s26.exc_class != EXC_NONE) begin
+      action_s26 = chn_action_e'(csr_res_exc_action[action_index_s26+:2]);
     end
 
-    result_s25 = '0;
-    result_s25.action = action_s25;
-    result_s25.exc_class = rsv_res_meta_s25.exc_class;
-    result_s25.gen = rsv_res_meta_s25.gen;
-    if (action_s25 == ACT_CLASSIFY) begin
-      result_s25.hit = rsv_res_winner_s25.hit;
-      result_s25.source = rsv_res_winner_s25.source;
-      result_s25.prio = rsv_res_winner_s25.prio;
-      result_s25.rule = rsv_res_winner_s25.rule;
+    result_s26 = '0;
+    result_s26.action = action_s26;
+    result_s26.exc_class = rsv_res_meta_s26.exc_class;
+    result_s26.gen = rsv_res_meta_s26.gen;
+    if (action_s26 == ACT_CLASSIFY) begin
+      result_s26.hit = rsv_res_winner_s26.hit;
+      result_s26.source = rsv_res_winner_s26.source;
+      result_s26.prio = rsv_res_winner_s26.prio;
+      result_s26.rule = rsv_res_winner_s26.rule;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      result_valid_s26 <= 1'b0;
+      result_valid_s27 <= 1'b0;
     end else begin
-      result_valid_s26 <= rsv_res_meta_s25.valid;
+      result_valid_s27 <= rsv_res_meta_s26.valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rsv_res_meta_s25.valid) begin
-      result_s26 <= result_s25;
+    if (rsv_res_meta_s26.valid) begin
+      result_s27 <= result_s26;
     end
   end
 
@@ -79,7 +79,7 @@ module chn_result
 
   assign output_free = !m_res_tvalid || m_res_tready;
   assign queue_pop   = output_free && !queue_empty;
-  assign queue_push  = result_valid_s26 && !(output_free && queue_empty);
+  assign queue_push  = result_valid_s27 && !(output_free && queue_empty);
 
   chn_fifo #(
       .WIDTH(RESULT_W),
@@ -88,7 +88,7 @@ module chn_result
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (queue_push),
-      .push_data(result_s26),
+      .push_data(result_s27),
       .pop      (queue_pop),
       .pop_data (queue_data),
       .empty    (queue_empty),
@@ -103,13 +103,13 @@ module chn_result
     if (!rst_n) begin
       m_res_tvalid <= 1'b0;
     end else if (output_free) begin
-      m_res_tvalid <= !queue_empty || result_valid_s26;
+      m_res_tvalid <= !queue_empty || result_valid_s27;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (output_free && (!queue_empty || result_valid_s26)) begin
-      m_res_tdata <= queue_empty ? result_s26 : queue_data;
+    if (output_free && (!queue_empty || result_valid_s27)) begin
+      m_res_tdata <= queue_empty ? result_s27 : queue_data;
     end
   end
 

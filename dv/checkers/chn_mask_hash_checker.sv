@@ -7,42 +7,42 @@ module chn_mask_hash_checker
 ) (
     input logic                                                 clk,
     input logic                                                 rst_n,
-    input logic                                                 ext_meta_valid_s13,
-    input logic                                                 ext_meta_probe_s13,
+    input logic                                                 ext_meta_valid_s16,
+    input logic                                                 ext_meta_probe_s16,
     input logic                                                 eng_hash_probe_valid,
     input logic                                                 hash_eng_probe_ready,
     input chn_probe_t                                           eng_hash_probe,
-    input logic                                                 ovf_meta_valid_s14,
-    input logic                                                 ovf_meta_probe_s14,
-    input logic                                                 tbl_meta_valid_s16,
-    input logic                                                 tbl_meta_probe_s16,
-    input logic       [NUM_TABLES-1:0][NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s16
+    input logic                                                 ovf_meta_valid_s17,
+    input logic                                                 ovf_meta_probe_s17,
+    input logic                                                 tbl_meta_valid_s19,
+    input logic                                                 tbl_meta_probe_s19,
+    input logic       [NUM_TABLES-1:0][NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19
 );
 
-  logic probe_accept_s13;
+  logic probe_accept_s16;
 
-  assign probe_accept_s13 = eng_hash_probe_valid && hash_eng_probe_ready;
+  assign probe_accept_s16 = eng_hash_probe_valid && hash_eng_probe_ready;
 
   // ---------------------------------------------------------------------------
   // SLOT CONTENTS
   // ---------------------------------------------------------------------------
   a_extractor_sends_no_probe :
-  assert property (@(posedge clk) disable iff (!rst_n) !ext_meta_probe_s13)
+  assert property (@(posedge clk) disable iff (!rst_n) !ext_meta_probe_s16)
   else $error("probe flag set on the extractor slot");
 
-  a_header_probe_exclusive_s14 :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ovf_meta_valid_s14 && ovf_meta_probe_s14))
-  else $error("header and probe in the same slot at s14");
+  a_header_probe_exclusive_s17 :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ovf_meta_valid_s17 && ovf_meta_probe_s17))
+  else $error("header and probe in the same slot at s17");
 
-  a_header_probe_exclusive_s16 :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tbl_meta_valid_s16 && tbl_meta_probe_s16))
-  else $error("header and probe in the same slot at s16");
+  a_header_probe_exclusive_s19 :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tbl_meta_valid_s19 && tbl_meta_probe_s19))
+  else $error("header and probe in the same slot at s19");
 
   // ---------------------------------------------------------------------------
   // PROBE HANDSHAKE
   // ---------------------------------------------------------------------------
   a_probe_ready_without_header :
-  assert property (@(posedge clk) disable iff (!rst_n) hash_eng_probe_ready == !ext_meta_valid_s13)
+  assert property (@(posedge clk) disable iff (!rst_n) hash_eng_probe_ready == !ext_meta_valid_s16)
   else $error("probe ready does not follow the header slot");
 
   a_probe_held_until_ready :
@@ -54,12 +54,12 @@ module chn_mask_hash_checker
   else $error("probe dropped or changed before it was accepted");
 
   a_probe_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) probe_accept_s13 |=> ovf_meta_probe_s14)
-  else $error("accepted probe missing at s14");
+  assert property (@(posedge clk) disable iff (!rst_n) probe_accept_s16 |=> ovf_meta_probe_s17)
+  else $error("accepted probe missing at s17");
 
   a_probe_not_invented :
-  assert property (@(posedge clk) disable iff (!rst_n) !probe_accept_s13 |=> !ovf_meta_probe_s14)
-  else $error("probe at s14 that was never accepted");
+  assert property (@(posedge clk) disable iff (!rst_n) !probe_accept_s16 |=> !ovf_meta_probe_s17)
+  else $error("probe at s17 that was never accepted");
 
   a_probe_row_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -73,14 +73,14 @@ module chn_mask_hash_checker
     for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
       a_row_in_range :
       assert property (@(posedge clk) disable iff (!rst_n)
-          tbl_meta_valid_s16 || tbl_meta_probe_s16
-          |-> 32'(hash_tbl_row_s16[table_index][way]) < ROWS_PER_WAY)
+          tbl_meta_valid_s19 || tbl_meta_probe_s19
+          |-> 32'(hash_tbl_row_s19[table_index][way]) < ROWS_PER_WAY)
       else
         $error(
             "table %0d way %0d: row %0d past the table",
             table_index,
             way,
-            hash_tbl_row_s16[table_index][way]
+            hash_tbl_row_s19[table_index][way]
         );
     end
   end
@@ -93,14 +93,14 @@ bind chn_mask_hash chn_mask_hash_checker #(
 ) u_mask_hash_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .ext_meta_valid_s13  (ext_hash_meta_s13.valid),
-    .ext_meta_probe_s13  (ext_hash_meta_s13.probe),
+    .ext_meta_valid_s16  (ext_hash_meta_s16.valid),
+    .ext_meta_probe_s16  (ext_hash_meta_s16.probe),
     .eng_hash_probe_valid(eng_hash_probe_valid),
     .hash_eng_probe_ready(hash_eng_probe_ready),
     .eng_hash_probe      (eng_hash_probe),
-    .ovf_meta_valid_s14  (hash_ovf_meta_s14.valid),
-    .ovf_meta_probe_s14  (hash_ovf_meta_s14.probe),
-    .tbl_meta_valid_s16  (hash_tbl_meta_s16.valid),
-    .tbl_meta_probe_s16  (hash_tbl_meta_s16.probe),
-    .hash_tbl_row_s16    (hash_tbl_row_s16)
+    .ovf_meta_valid_s17  (hash_ovf_meta_s17.valid),
+    .ovf_meta_probe_s17  (hash_ovf_meta_s17.probe),
+    .tbl_meta_valid_s19  (hash_tbl_meta_s19.valid),
+    .tbl_meta_probe_s19  (hash_tbl_meta_s19.probe),
+    .hash_tbl_row_s19    (hash_tbl_row_s19)
 );

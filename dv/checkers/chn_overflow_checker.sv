@@ -9,16 +9,16 @@ module chn_overflow_checker
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
-    input chn_meta_t                                        hash_ovf_meta_s14,
+    input chn_meta_t                                        hash_ovf_meta_s17,
     input chn_ovf_wr_t                                      eng_ovf_wr,
-    input chn_hit_t                                         ovf_rsv_hit_s20,
+    input chn_hit_t                                         ovf_rsv_hit_s21,
     input logic        [OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0] ovf_eng_valid
 );
 
   // ---------------------------------------------------------------------------
   // SLOT TRACKING
   // ---------------------------------------------------------------------------
-  logic [OVF_LAT-1:0] header_q;  // s15 .. s20
+  logic [OVF_LAT-1:0] header_q;  // s18 .. s21
   logic [OVF_LAT-1:0] probe_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -26,8 +26,8 @@ module chn_overflow_checker
       header_q <= '0;
       probe_q  <= '0;
     end else begin
-      header_q <= {header_q[OVF_LAT-2:0], hash_ovf_meta_s14.valid};
-      probe_q  <= {probe_q[OVF_LAT-2:0], hash_ovf_meta_s14.probe};
+      header_q <= {header_q[OVF_LAT-2:0], hash_ovf_meta_s17.valid};
+      probe_q  <= {probe_q[OVF_LAT-2:0], hash_ovf_meta_s17.probe};
     end
   end
 
@@ -36,7 +36,7 @@ module chn_overflow_checker
   // ---------------------------------------------------------------------------
   a_header_or_probe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(hash_ovf_meta_s14.valid && hash_ovf_meta_s14.probe));
+      !(hash_ovf_meta_s17.valid && hash_ovf_meta_s17.probe));
 
   a_sync_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -60,11 +60,11 @@ module chn_overflow_checker
   // ---------------------------------------------------------------------------
   a_miss_fields_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      header_q[OVF_LAT-1] && !ovf_rsv_hit_s20.hit
-      |-> ovf_rsv_hit_s20.prio == '0 && ovf_rsv_hit_s20.rule == '0);
+      header_q[OVF_LAT-1] && !ovf_rsv_hit_s21.hit
+      |-> ovf_rsv_hit_s21.prio == '0 && ovf_rsv_hit_s21.rule == '0);
 
   a_probe_no_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) probe_q[OVF_LAT-1] |-> !ovf_rsv_hit_s20.hit);
+  assert property (@(posedge clk) disable iff (!rst_n) probe_q[OVF_LAT-1] |-> !ovf_rsv_hit_s21.hit);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */

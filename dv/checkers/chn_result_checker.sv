@@ -7,8 +7,8 @@ module chn_result_checker
 (
     input logic                                   clk,
     input logic                                   rst_n,
-    input chn_meta_t                              rsv_res_meta_s25,
-    input chn_winner_t                            rsv_res_winner_s25,
+    input chn_meta_t                              rsv_res_meta_s26,
+    input chn_winner_t                            rsv_res_winner_s26,
     input logic                                   m_res_tvalid,
     input logic                                   m_res_tready,
     input logic        [            RESULT_W-1:0] m_res_tdata,
@@ -27,13 +27,13 @@ module chn_result_checker
   // ---------------------------------------------------------------------------
   a_header_or_probe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(rsv_res_meta_s25.valid && rsv_res_meta_s25.probe));
+      !(rsv_res_meta_s26.valid && rsv_res_meta_s26.probe));
 
   a_winner_miss_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsv_res_meta_s25.valid && !rsv_res_winner_s25.hit
-      |-> rsv_res_winner_s25.prio == '0 && rsv_res_winner_s25.rule == '0
-          && rsv_res_winner_s25.source == '0);
+      rsv_res_meta_s26.valid && !rsv_res_winner_s26.hit
+      |-> rsv_res_winner_s26.prio == '0 && rsv_res_winner_s26.rule == '0
+          && rsv_res_winner_s26.source == '0);
 
   // ---------------------------------------------------------------------------
   // RESULT QUEUE

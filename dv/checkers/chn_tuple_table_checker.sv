@@ -5,80 +5,154 @@ module chn_tuple_table_checker
     parameter int unsigned ROWS_PER_WAY = ROWS_PER_WAY_DEFAULT,
     parameter int unsigned TABLE_INDEX  = 0
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            meta_valid_s16,
-    input logic                            meta_probe_s16,
-    input logic                            eng_wr_en,
-    input logic                            eng_wr_sync,
-    input logic        [     NUM_GENS-1:0] eng_wr_valid_en,
-    input logic        [        ROW_W-1:0] eng_wr_row,
-    input logic                            tbl_init_done,
-    input logic                            meta_valid_s19,
-    input logic                            meta_probe_s19,
-    input logic        [SLOTS_PER_ROW-1:0] slot_hit_s19,
-    input chn_bucket_t [     NUM_WAYS-1:0] bucket_s19,
-    input chn_entry_t                      selected_entry_s19
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       meta_valid_s19,
+    input logic                                       meta_probe_s19,
+    input logic        [     NUM_WAYS-1:0][ROW_W-1:0] row_s19,
+    input chn_tbl_wr_t                                eng_tbl_wr,
+    input logic        [SLOTS_PER_ROW-1:0]            eng_tbl_sync_bits,
+    input logic                                       tbl_init_done,
+    input logic                                       meta_valid_s20,
+    input logic                                       meta_probe_s20,
+    input logic        [SLOTS_PER_ROW-1:0]            slot_hit_s20,
+    input chn_bucket_t [     NUM_WAYS-1:0]            bucket_s20,
+    input chn_entry_t                                 selected_entry_s20
 );
+
+  localparam int unsigned ROW_BITS = $clog2(ROWS_PER_WAY);
 
   // ---------------------------------------------------------------------------
   // SLOT CONTENTS
   // ---------------------------------------------------------------------------
-  logic [SLOTS_PER_ROW-1:0] same_as_selected_s19;
+  logic [SLOTS_PER_ROW-1:0] same_as_selected_s20;
   logic                     sync_write;
 
-  assign sync_write = eng_wr_en && eng_wr_sync;
+  assign sync_write = eng_tbl_wr.en && eng_tbl_wr.sync;
 
   // Two hitting copies may differ in their generation bits during a move, so
   // only key, priority and rule are compared with the mux output.
   always_comb begin
     for (int unsigned index = 0; index < SLOTS_PER_ROW; index++) begin
-      same_as_selected_s19[index] =
-          bucket_s19[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET].key == selected_entry_s19.key
-          && bucket_s19[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET].prio
-             == selected_entry_s19.prio
-          && bucket_s19[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET].rule
-             == selected_entry_s19.rule;
+      same_as_selected_s20[index] =
+          bucket_s20[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET].key == selected_entry_s20.key
+          && bucket_s20[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET].prio
+             == selected_entry_s20.prio
+          && bucket_s20[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET].rule
+             == selected_entry_s20.rule;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // SHADOW ROWS
+  // ---------------------------------------------------------------------------
+  // The shadow follows the engine's writes field by field, starting from the
+  // zero rows that the initialization leaves. A read must return the row as
+  // it is after the writes of its own read cycle, so the row read in s19 is
+  // compared with the shadow in s20.
+  chn_bucket_t shadow[NUM_WAYS][ROWS_PER_WAY];
+  logic [NUM_WAYS-1:0][ROW_BITS-1:0] read_row_s20;
+  logic [NUM_WAYS-1:0] written_s20;  // the read row was written in s19
+  logic [ROW_BITS-1:0] write_row;
+
+  assign write_row = eng_tbl_wr.row[ROW_BITS-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+        for (int unsigned row = 0; row < ROWS_PER_WAY; row++) begin
+          shadow[way][row] <= '0;
+        end
+      end
+    end else if (eng_tbl_wr.en) begin
+      for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+        for (int unsigned slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
+          for (int unsigned gen = 0; gen < NUM_GENS; gen++) begin
+            if (eng_tbl_wr.sync && eng_tbl_wr.valid_en[gen]) begin
+              shadow[way][write_row][slot].valid[gen] <=
+                  eng_tbl_sync_bits[way*SLOTS_PER_BUCKET+slot];
+            end
+          end
+        end
+      end
+      if (!eng_tbl_wr.sync && 32'(eng_tbl_wr.table_id) == TABLE_INDEX) begin
+        if (eng_tbl_wr.entry_en) begin
+          shadow[eng_tbl_wr.way][write_row][eng_tbl_wr.slot].key  <= eng_tbl_wr.entry.key;
+          shadow[eng_tbl_wr.way][write_row][eng_tbl_wr.slot].prio <= eng_tbl_wr.entry.prio;
+          shadow[eng_tbl_wr.way][write_row][eng_tbl_wr.slot].rule <= eng_tbl_wr.entry.rule;
+        end
+        for (int unsigned gen = 0; gen < NUM_GENS; gen++) begin
+          if (eng_tbl_wr.valid_en[gen]) begin
+            shadow[eng_tbl_wr.way][write_row][eng_tbl_wr.slot].valid[gen] <=
+                eng_tbl_wr.entry.valid[gen];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      read_row_s20[way] <= row_s19[way][ROW_BITS-1:0];
+      written_s20[way] <= eng_tbl_wr.en && row_s19[way][ROW_BITS-1:0] == write_row
+          && (eng_tbl_wr.sync
+              || (32'(eng_tbl_wr.table_id) == TABLE_INDEX && 32'(eng_tbl_wr.way) == way));
     end
   end
 
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  // Every read, and in particular one of a row written in its read cycle,
+  // returns the row after that cycle's write.
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
+    a_read_returns_new_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        meta_valid_s20 || meta_probe_s20 |-> bucket_s20[way] == shadow[way][read_row_s20[way]])
+    else
+      $error(
+          "table %0d way %0d: row %0d read%s differs from the row after the write",
+          TABLE_INDEX,
+          way,
+          read_row_s20[way],
+          written_s20[way] ? " in its write cycle" : ""
+      );
+  end
+
   // Every hitting slot equals the AND-OR mux output, which holds only when
   // the hitting slots agree.
   for (genvar index = 0; index < SLOTS_PER_ROW; index++) begin : g_slot
     a_hit_select_one_entry :
     assert property (@(posedge clk) disable iff (!rst_n)
-        slot_hit_s19[index] |-> same_as_selected_s19[index])
+        slot_hit_s20[index] |-> same_as_selected_s20[index])
     else $error("table %0d: slot %0d hit differs from another hit", TABLE_INDEX, index);
   end
 
   a_hit_only_for_headers :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (slot_hit_s19 != '0) |-> meta_valid_s19 && !meta_probe_s19)
+      (slot_hit_s20 != '0) |-> meta_valid_s20 && !meta_probe_s20)
   else $error("table %0d: slot hit outside a header slot", TABLE_INDEX);
 
   a_miss_selects_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      meta_valid_s19 && (slot_hit_s19 == '0) |-> selected_entry_s19 == '0)
+      meta_valid_s20 && (slot_hit_s20 == '0) |-> selected_entry_s20 == '0)
   else $error("table %0d: a header miss selects an entry", TABLE_INDEX);
-
-  a_header_probe_exclusive_s16 :
-  assert property (@(posedge clk) disable iff (!rst_n) !(meta_valid_s16 && meta_probe_s16))
-  else $error("table %0d: header and probe in the same slot at s16", TABLE_INDEX);
 
   a_header_probe_exclusive_s19 :
   assert property (@(posedge clk) disable iff (!rst_n) !(meta_valid_s19 && meta_probe_s19))
   else $error("table %0d: header and probe in the same slot at s19", TABLE_INDEX);
 
+  a_header_probe_exclusive_s20 :
+  assert property (@(posedge clk) disable iff (!rst_n) !(meta_valid_s20 && meta_probe_s20))
+  else $error("table %0d: header and probe in the same slot at s20", TABLE_INDEX);
+
   a_write_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_wr_en |-> tbl_init_done)
+  assert property (@(posedge clk) disable iff (!rst_n) eng_tbl_wr.en |-> tbl_init_done)
   else $error("table %0d: engine write before initialization finished", TABLE_INDEX);
 
   a_lookup_after_init :
   assert property (@(posedge clk) disable iff (!rst_n)
-      meta_valid_s16 || meta_probe_s16 |-> tbl_init_done)
+      meta_valid_s19 || meta_probe_s19 |-> tbl_init_done)
   else $error("table %0d: lookup before initialization finished", TABLE_INDEX);
 
   a_init_done_never_falls :
@@ -86,12 +160,13 @@ module chn_tuple_table_checker
   else $error("table %0d: tbl_init_done fell", TABLE_INDEX);
 
   a_sync_one_generation :
-  assert property (@(posedge clk) disable iff (!rst_n) sync_write |-> $onehot(eng_wr_valid_en))
-  else $error("table %0d: sync write names %b generation bits", TABLE_INDEX, eng_wr_valid_en);
+  assert property (@(posedge clk) disable iff (!rst_n) sync_write |-> $onehot(eng_tbl_wr.valid_en))
+  else $error("table %0d: sync write names %b generation bits", TABLE_INDEX, eng_tbl_wr.valid_en);
 
   a_write_row_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) eng_wr_en |-> 32'(eng_wr_row) < ROWS_PER_WAY)
-  else $error("table %0d: write to row %0d past the table", TABLE_INDEX, eng_wr_row);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_tbl_wr.en |-> 32'(eng_tbl_wr.row) < ROWS_PER_WAY)
+  else $error("table %0d: write to row %0d past the table", TABLE_INDEX, eng_tbl_wr.row);
 
 endmodule
 
@@ -101,16 +176,15 @@ bind chn_tuple_table chn_tuple_table_checker #(
 ) u_tuple_table_checker (
     .clk               (clk),
     .rst_n             (rst_n),
-    .meta_valid_s16    (hash_tbl_meta_s16.valid),
-    .meta_probe_s16    (hash_tbl_meta_s16.probe),
-    .eng_wr_en         (eng_tbl_wr.en),
-    .eng_wr_sync       (eng_tbl_wr.sync),
-    .eng_wr_valid_en   (eng_tbl_wr.valid_en),
-    .eng_wr_row        (eng_tbl_wr.row),
+    .meta_valid_s19    (hash_tbl_meta_s19.valid),
+    .meta_probe_s19    (hash_tbl_meta_s19.probe),
+    .row_s19           (hash_tbl_row_s19),
+    .eng_tbl_wr        (eng_tbl_wr),
+    .eng_tbl_sync_bits (eng_tbl_sync_bits),
     .tbl_init_done     (tbl_init_done),
-    .meta_valid_s19    (meta_s19.valid),
-    .meta_probe_s19    (meta_s19.probe),
-    .slot_hit_s19      (slot_hit_s19),
-    .bucket_s19        (bucket_s19),
-    .selected_entry_s19(selected_entry_s19)
+    .meta_valid_s20    (meta_valid_s20),
+    .meta_probe_s20    (meta_probe_s20),
+    .slot_hit_s20      (slot_hit_s20),
+    .bucket_s20        (bucket_s20),
+    .selected_entry_s20(selected_entry_s20)
 );

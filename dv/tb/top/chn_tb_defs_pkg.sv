@@ -28,8 +28,8 @@ package chn_tb_defs_pkg;
   localparam logic [FAMILY_W-1:0] FAMILY_IPV6 = 2'd2;
 
   // TIMING FIGURES
-  localparam int unsigned PIPELINE_DEPTH = 27;
-  localparam int unsigned CREDIT_LIMIT = 28;
+  localparam int unsigned PIPELINE_DEPTH = 25;
+  localparam int unsigned CREDIT_LIMIT = 26;
   localparam int unsigned SPEC_LATENCY_BOUND = CREDIT_LIMIT + 1;
   localparam int unsigned LATENCY_REQUIREMENT = 40;
   localparam int unsigned WATCHDOG_CYCLES = 100_000;

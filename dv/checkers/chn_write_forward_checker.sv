@@ -1,0 +1,92 @@
+// Row-match flags and write copy of the forwarding unit, bound into chn_write_forward.
+/* verilator lint_off UNUSEDSIGNAL */
+module chn_write_forward_checker
+  import chn_acl_pkg::*;
+#(
+    parameter int unsigned NUM_TABLES   = NUM_TABLES_DEFAULT,
+    parameter int unsigned ROWS_PER_WAY = ROWS_PER_WAY_DEFAULT
+) (
+    input logic                                                        clk,
+    input logic                                                        rst_n,
+    input chn_meta_t                                                   hash_tbl_meta_s19,
+    input logic         [NUM_TABLES-1:0][     NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19,
+    input chn_tbl_wr_t                                                 eng_tbl_wr,
+    input logic         [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            eng_tbl_sync_bits,
+    input chn_tbl_fwd_t                                                fwd_tbl_wr_s20,
+    input logic         [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            fwd_tbl_sync_bits_s20,
+    input logic         [NUM_TABLES-1:0][     NUM_WAYS-1:0]            fwd_tbl_hit_s20
+);
+
+  // Header lookups since time zero that read a row in the cycle the engine
+  // wrote it. Resets do not clear the count.
+  longint unsigned lookup_collisions;
+
+  initial lookup_collisions = 0;
+
+  // ---------------------------------------------------------------------------
+  // WRITTEN ROWS
+  // ---------------------------------------------------------------------------
+  logic [NUM_TABLES-1:0][NUM_WAYS-1:0] written_s19;  // way read at the row written this cycle
+  logic                                read_s19;
+
+  assign read_s19 = hash_tbl_meta_s19.valid || hash_tbl_meta_s19.probe;
+
+  always_comb begin
+    written_s19 = '0;
+    if (eng_tbl_wr.en) begin
+      for (int unsigned table_index = 0; table_index < NUM_TABLES; table_index++) begin
+        for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+          if (hash_tbl_row_s19[table_index][way] == eng_tbl_wr.row) begin
+            written_s19[table_index][way] = eng_tbl_wr.sync
+                || (32'(eng_tbl_wr.table_id) == table_index && 32'(eng_tbl_wr.way) == way);
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && hash_tbl_meta_s19.valid && written_s19 != '0) begin
+      lookup_collisions <= lookup_collisions + 1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // ASSERTIONS
+  // ---------------------------------------------------------------------------
+  a_hit_is_written_read :
+  assert property (@(posedge clk) disable iff (!rst_n) fwd_tbl_hit_s20 == $past(
+      read_s19 ? written_s19 : '0
+  ))
+  else $error("forward flags %h differ from the rows written under a read", fwd_tbl_hit_s20);
+
+  a_entry_write_one_way :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      eng_tbl_wr.sync
+  ) |-> $onehot0(
+      fwd_tbl_hit_s20
+  ))
+  else $error("an entry write forwarded to %0d ways", $countones(fwd_tbl_hit_s20));
+
+  a_copy_of_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwd_tbl_hit_s20 != '0
+      |-> fwd_tbl_wr_s20 == $past(
+      chn_tbl_fwd(eng_tbl_wr)
+  ) && fwd_tbl_sync_bits_s20 == $past(
+      eng_tbl_sync_bits
+  ))
+  else $error("forwarded write differs from the write of the read cycle");
+
+  a_rows_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_tbl_wr.en |-> 32'(eng_tbl_wr.row) < ROWS_PER_WAY)
+  else $error("table write to row %0d past the table", eng_tbl_wr.row);
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind chn_write_forward chn_write_forward_checker #(
+    .NUM_TABLES  (NUM_TABLES),
+    .ROWS_PER_WAY(ROWS_PER_WAY)
+) u_checker (.*);

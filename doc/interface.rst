@@ -72,18 +72,18 @@ on ``s_hdr_tvalid`` in the same cycle. It is low:
 - for one cycle at a 256-cycle boundary of a free-running counter when the
   update engine has a table read waiting for a free pipeline slot.
 
-CREDIT_LIMIT is 28. The result channel follows AXI4-Stream rules:
+CREDIT_LIMIT is 29. The result channel follows AXI4-Stream rules:
 ``m_res_tvalid`` stays high and ``m_res_tdata`` stays stable until
 ``m_res_tready``. ``m_res_tvalid`` is low in reset.
 
 Latency and throughput
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The pipeline depth is 27 cycles. A header accepted in cycle 0 has its result
-valid in cycle 27 when no earlier result is waiting in the result queue, and
+The pipeline depth is 28 cycles. A header accepted in cycle 0 has its result
+valid in cycle 28 when no earlier result is waiting in the result queue, and
 this holds for every header, malformed or not. When the sink has stalled
 earlier, a header's result may wait behind earlier results, and its latency
-is at most CREDIT_LIMIT + 1 = 29 cycles as long as the sink is ready
+is at most CREDIT_LIMIT + 1 = 30 cycles as long as the sink is ready
 throughout that header's life. With the sink always ready and no update
 activity, the block accepts a header in every cycle. Update activity takes at
 most one cycle in 256, so the sustained rate is at least 255/256 headers per
@@ -407,15 +407,40 @@ When requests meet
 - A KICK_BOUND write takes effect at the next table insert.
 - An EXC_ACTION write applies to results formed after it. A header in flight
   during the write may get the old or the new action.
-- A command and a lookup on the same table row in the same cycle: the lookup
-  sees the row after the write. Writes of inserts and deletes touch only the
-  shadow generation. A cuckoo move writes the copy of a rule before it
-  overwrites the rule's old slot, so a lookup finds a resident rule in every
-  cycle.
 - A commit and headers in flight: each header sees the generation it was
   tagged with, in full.
 - A command pushed while the tables initialize after reset waits in the FIFO
   and starts when the initialization ends.
+
+Same-row read and write
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A header or an engine probe reads both ways of its row in every table at one
+clock edge. The update engine writes at most one table entry at an edge, or
+during the generation copy one row of generation bits in every table and way.
+A read of a row that the engine writes at the same edge returns the new row,
+that is the row with the write applied. The RAM leaves the written bits
+undefined in that case, so the block keeps a registered copy of the write and
+merges it into the read data of each way whose row was written. A read
+therefore sees every write made at its own edge or before it and none made
+later, and never a mix of two row states.
+
+Two invariants hold under this rule.
+
+- Generation. Every result is the best match of exactly the old or exactly
+  the new generation. Inserts and deletes change only the shadow generation,
+  a move keeps the rules of both generations (below), and the generation copy
+  after a commit starts only when no header tagged with the old generation
+  can still read the tables. The header's own generation thus holds the same
+  rules in the row before a write as in the new row. Forwarding rules out the
+  third case, a read of a half-written row.
+- Moves. A resident rule is never missed during a cuckoo move. The move
+  writes the copy of the rule, with its generation bits, at an earlier edge
+  than the one that clears the rule's old slot. A read before the clearing
+  edge finds the rule in its old slot. A read at that edge or later finds the
+  copy, because it sees the clearing write and every write before it. A read
+  at the edge of the copy finds both, which are identical and give the same
+  result.
 
 Reset
 -----

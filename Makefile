@@ -32,7 +32,7 @@ TOP_TESTS ?= $(addprefix $(TOP_SIZE):,six_rule:1 six_rule:2 random_lookup:1 rand
 # engine testbench sizes: tables/rows/overflow entries
 ENG_SIZES ?= 4/32/16 16/128/64
 
-.PHONY: all lint elab test test-ext test-eng test-top test-model mutants model clean
+.PHONY: all lint elab synth test test-ext test-eng test-top test-model mutants model clean
 
 all: lint elab test
 
@@ -48,6 +48,23 @@ lint:
 elab:
 	mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/elab.log -s syn/elab.ys
+
+# SYNTHESIS
+# Every run starts from an empty folder, because the flow does not track
+# changes to its configuration or to the scripts it sources.
+SYNTH_DIR := $(abspath $(BUILD))/synth
+SYNTH_FLOW := $(MAKE) --no-print-directory -C $(SYNTH_DIR) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYNTH_DIR)
+SYNTH_RESULTS := $(SYNTH_DIR)/reports/asap7/chn_acl_top/base
+
+synth:
+	test -n "$(FLOW_HOME)"
+	rm -rf $(SYNTH_DIR)
+	mkdir -p $(SYNTH_DIR)
+	$(SYNTH_FLOW) synth
+	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/chn_acl_sta.tcl) RUN_LOG_NAME_STEM=chn_timing_wc
+	python3 scripts/synth_report.py --stat $(SYNTH_RESULTS)/synth_stat.txt \
+	  --timing $(SYNTH_RESULTS)/chn_timing_wc.txt --output $(SYNTH_DIR)/report.txt
 
 # TESTS
 $(BUILD)/model_check/Vchn_ref_parse_check: $(MODEL_SRC) dv/tb/ext/chn_ext_cases_pkg.sv dv/tb/ext/chn_ref_parse_check.sv

@@ -246,7 +246,12 @@ class chn_tb_elephant_test extends chn_tb_update_test;
 
   // COLLISION CHECK
   function void check_collisions();
+    longint unsigned collisions;
+    collisions = chn_tb_top.u_dut.u_write_forward.u_checker.lookup_collisions;
+    $display("elephant_kicks: %0d lookup reads met an engine write of the same row (make test)",
+             collisions);
     check(row_writes + sync_row_writes != 0, "no engine write met a row the elephant reads");
+    check(collisions != 0, "no lookup read met an engine write of the same row");
   endfunction
 
   // ELEPHANT FLOW THROUGH KICK PATHS
@@ -341,6 +346,12 @@ class chn_tb_elephant_test extends chn_tb_update_test;
     accepted_ready = env.source.accepted - accepted_start;
     env.sink.stall_permille = 300;
     churn(rounds - rounds / 2, fresh);
+
+    // Whether a round moves the elephant's rule depends on the random keys, so
+    // rounds go on, up to three times the planned number, until one has.
+    for (int unsigned extra = 0; extra < 2 * rounds && elephant_moves == 0; extra++) begin
+      churn(1, fresh);
+    end
     running = 1'b0;
     stop_traffic();
     env.sink.stall_permille = 0;

@@ -140,7 +140,8 @@ def main():
     rows, total = unit_rows(modules, hierarchy)
     period, wns, tns, paths = read_timing(args.timing)
 
-    lines = [f"chn_acl_top on ASAP7, slow corner (WC), clock period {period:.0f} ps", ""]
+    lines = [f"chn_acl_top on ASAP7, slow corner (WC), clock period {period:.0f} ps,",
+             "high-fanout nets buffered by repair_design -pre_placement, no wire estimate", ""]
     lines.append("CELLS PER UNIT")
     lines.append(f"{'unit':<24}{'instances':>10}{'cells':>10}{'flops':>10}{'macros':>8}{'area um2':>12}")
     for label in [label for _, label in UNITS] + [TOP_LABEL]:

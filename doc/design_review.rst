@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and worked only from the requirements and the plan. They worked concrete
 cases through it and reported the faults they could show. A second pass over
-the plan later added the rows from 9 on. Every fault below was fixed in the
-plan or in the specification before the affected RTL was written.
+the plan later added rows 9 to 13. Every fault in those rows was fixed in
+the plan or in the specification before the affected RTL was written. Rows 14
+to 16 come from a read of the first complete RTL and were fixed in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -22,9 +23,9 @@ plan or in the specification before the affected RTL was written.
        about 64 cycles although the sink is ready throughout its life.
      - high
      - The credit limit is the pipeline depth plus the credit return delay
-       (28), the result queue has that many entries, and the pipeline depth
+       (29), the result queue has that many entries, and the pipeline depth
        stays at or below 36.
-     - Top-level test ``latency``: every header's latency, exactly 27 with
+     - Top-level test ``latency``: every header's latency, exactly 28 with
        an empty queue and at most 40 whenever the sink was ready; full rate
        in ``throughput``.
    * - 2
@@ -69,7 +70,8 @@ plan or in the specification before the affected RTL was written.
      - medium
      - Layout runs unit by unit at the smallest parameters from one
        configuration and SDC, and the full size is synthesized and timed.
-     - Not built yet (layout and synthesis targets).
+     - ``make synth`` at full size. The unit layout runs are not built
+       yet.
    * - 7
      - 16,384 slots at 90% fill hold 14,746 rules plus 64 in the overflow,
        not 16,384.
@@ -133,6 +135,41 @@ plan or in the specification before the affected RTL was written.
        only by reading the FIFO. For FULL and INVALID a new event wins over
        a clear in the same cycle.
      - Top-level test ``irq_status_level``.
+   * - 14
+     - The RAM wrapper kept a registered copy of the write data and mask of
+       every way for same-row forwarding, about 87,000 flops at the default
+       size, although the engine writes one entry a cycle over one shared bus.
+     - medium
+     - One registered copy of the write command for the whole block and a
+       registered row-match flag per way (``chn_write_forward``). The RAM
+       wrapper is a plain 1R1W array. A lookup that reads a row in the cycle
+       the engine writes it sees the new row.
+     - Top-level test ``elephant_kicks`` (lookups of a moving rule while
+       kick paths write its rows, with the forward unit's collision count
+       required above zero); flop count in ``make synth``.
+   * - 15
+     - Each tuple table registered the 1,360-bit bucket of both ways again
+       after the macro's own output, and each table carried its own masked
+       key through three stages, about 58,000 flops at the default size
+       with no timing need shown.
+     - medium
+     - The macro output goes straight to the forward merge, compare and
+       select, which are registered once. Any register stage kept on a full
+       row or a per-table key has its reason in a comment beside it.
+     - ``make synth`` (flops per unit and the paths through the tables);
+       every top-level test at the new pipeline depth.
+   * - 16
+     - No synthesis had been run, so no path was known to meet 1,667 ps. A
+       reading of the RTL put the extractor's first stage, the walk-step
+       arithmetic, the engine's dirty-row search and the engine write-bus
+       fan-out at or above the budget.
+     - high
+     - The extractor takes three more stages (first stage split, three
+       stages per walk step), the dirty-row search is two registered stages,
+       and the write bus leaves the engine straight from its register.
+       ``make synth`` times the full default build at the slow corner.
+     - ``make synth`` (worst and total negative slack, 20 worst paths); the
+       README lists what still misses.
 
 Cases worked through and found sound: cuckoo moves with the copy written
 before the source is overwritten and both ways read in one cycle with write

@@ -126,11 +126,13 @@ No counterexample was found against the update protocol as specified, so we prop
 
 The drain of 20 cycles is 7 cycles longer than needed. The overflow sets the limit, because its V check at cycle 14 is the last old-tag read that the first write after the drain (the overflow sync) can reach. The first table sync write comes about 10 cycles after the drain, well after the table read at cycle 17. A change to the stage of the overflow check or of the table read must keep the drain above both.
 
+The pipeline was later re-staged for timing, and the models were not run again at its numbers. The probe injection point is now cycle 16, the overflow check cycle 17, the table read the macro read from cycle 19 to 20, and the drain 21 cycles. Counted from the flip, the overflow check, which sets the limit, now needs a drain of 16, and the drain of 21 keeps 5 cycles of margin where the model had 7.
+
 Decisions the RTL must follow
 -----------------------------
 
 - The engine keeps at most one probe outstanding. It makes no write between a probe's injection and the response, and it acts on a response in the cycle it is seen or later.
-- The drain always runs, 20 cycles from the cycle after the flip, even when no row is dirty. The overflow sync is the first write after it, then the dirty rows in any order.
+- The drain always runs, DRAIN_CYCLES from the cycle after the flip (20 in the model, 21 in the re-staged RTL), even when no row is dirty. The overflow sync is the first write after it, then the dirty rows in any order.
 - Sync writes change only V[!G], with V[G] taken from the row probe of that row. A slot that ends with both bits clear is free.
 - The dirty bit of the row index is set by every table write except sync writes. This includes delete clears, move copies and the new key. Overflow writes use no dirty bit because the overflow syncs whole.
 - Insert and delete match an overflow entry only when its descriptor and value are equal and its V[!G] is set. An entry alive only in the active generation gives no DUPLICATE and is not cleared.

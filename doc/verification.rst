@@ -21,16 +21,33 @@ Testbenches
 
 Key extractor (``dv/tb/ext/``)
   Drives the extractor directly with random gaps and checks that every beat
-  gives exactly one output 12 cycles later, in order, with the key and class
+  gives exactly one output 15 cycles later, in order, with the key and class
   of the parsing model. It runs 89 directed frames whose keys were also worked
-  out by hand, 20,000 random well-formed frames, 20,000 corrupted frames (bit
-  flips, byte overwrites, length and offset corruption, truncation, garbage)
-  and a reset with beats in flight.
+  out by hand, the 142 packets of the Scapy captures, 20,000 random
+  well-formed frames, 20,000 corrupted frames (bit flips, byte overwrites,
+  length and offset corruption, truncation, garbage) and a reset with beats
+  in flight.
+
+Captures (``dv/tests/cases/``)
+  ``make_captures.py`` writes three pcap captures with Scapy (valid frames,
+  one or more frames per exception class, and the boundaries of every check
+  from both sides) and an index that names each packet's case and the class
+  the specification gives it. ``make test-pcap`` regenerates the captures and
+  requires them byte for byte, then ``scripts/tshark_check.py`` compares the
+  parsing model's fields and class for every packet with tshark's decode.
+  A packet either agrees, or differs by a rule that the script names (the
+  128-byte window, the three-extension-header limit, two VLAN tags, the
+  datagram end, fields the key zeroes after an exception), or fails.
+
+Register header (``include/chn_acl_regs.h``)
+  ``make test-regs`` prints every register constant of the package from a
+  small Verilator program and every macro of the C header from a small C
+  program, and requires the two lists to be equal.
 
 Update engine (``dv/tb/eng/``)
   Replaces the pipeline around the engine with a behavioural model of the
-  table and overflow contents that answers probes 7 cycles after they are
-  accepted, with random probe and status backpressure. Every cycle it checks
+  table and overflow contents that answers probes PROBE_LAT (5) cycles after
+  they are accepted, with random probe and status backpressure. Every cycle it checks
   that the active generation never changes except at a commit, that no active
   rule is ever missing from the table model during a move, that no key is held
   twice in one generation except the two copies of a move, and that the shadow
@@ -61,7 +78,7 @@ random_lookup       Random descriptors and rules in the tables and the overflow,
 commit_midflight    Commits while headers are back to back, so that the flip lands
                     mid-pipeline
 latency             Back-to-back headers with short and long sink stalls. The latency is
-                    exactly 27 when the result queue is empty and at most 40 whenever
+                    exactly 28 when the result queue is empty and at most 40 whenever
                     the sink was ready through the header's life
 throughput          Source always valid, sink always ready, 100,000 headers
 mapped_v4           An IPv6 header from ::ffff:10.1.2.3 misses an IPv4 rule that names
@@ -91,8 +108,38 @@ protocol_cases      The directed cases derived from the update protocol model
 fill_target         Every table filled with random keys at KICK_BOUND 128 until its first
                     insert that is not OK, at 32, 128 and 256 rows per way
 insert_rate_target  Tables at 85% load, headers always valid and the sink always ready,
-                    one insert every 6,000 cycles with a delete for each and a commit
-                    every ten inserts, every result checked
+                    one insert offered every 6,000 cycles with a delete for each and a
+                    commit every ten, every result checked. It fails on a refused push,
+                    an insert not completed, a header rate below 595/600, or a backlog
+                    that grows from the first to the last quarter of the run
+elephant_kicks      At 4 tables and 32 rows, one header every cycle whose rule sits in a
+                    bucket that later inserts kick through: neighbours of the rule are
+                    deleted and put back so that inserts start from its full bucket, the
+                    rule itself is moved, and engine writes meet lookup reads of the same
+                    row (the forward unit's collision count must be above zero). Every
+                    result must hit the rule and match the reference
+exc_actions         Every exception class with every action through EXC_ACTION, hand-shaped
+                    headers for each point where a class can be raised and corrupted
+                    frames; class and action in every result, zero match fields for
+                    every action but classify, latency exactly the pipeline depth
+mutation_campaign   Four runs of 50,000 headers from valid seeds with one to four stacked
+                    mutations (bit flips, byte overwrites, length, offset, next-header,
+                    fragment and EtherType corruption, truncation, random garbage), random
+                    rules, gaps, stalls and EXC_ACTION rewrites under traffic; the class
+                    counts of the model and of the result words printed and compared
+pcap_cases          Every packet of the captures four times, at the reset actions and at
+                    classify, with the sink ready and with stalls, against rules that the
+                    valid packets hit
+counters            Every counter, COUNT_HI and occupancy word against a model fed from
+                    the testbench's own expected results and statuses, with reads that
+                    meet a result taken in their handshake cycle
+irq_pending         Every interrupt cause set, enabled, disabled and cleared, a clear in
+                    the cycle of a set, irq as the OR of the enabled pending causes
+reset_midtraffic    Reset alone and in mid-traffic with commands, a kick path and results
+                    in flight; no port accepts a transfer in reset, an access on every
+                    port in the first cycle after the release, registers and counters at
+                    their reset values, the engine idle until initialization ends, and
+                    traffic after the reset correct against the reset model
 ==================  =====================================================================
 
 The update tests build their rule placement knowledge only from status

@@ -34,7 +34,8 @@ MAX_WAIVED = 2
 EXT_SOURCES = [
     "rtl/chn_acl_pkg.sv", "rtl/chn_ext_pkg.sv", "rtl/chn_ext_ip_header.sv",
     "rtl/chn_ext_walk_step.sv", "rtl/chn_key_extract.sv", "dv/model/chn_ref_parse_pkg.sv",
-    "dv/model/chn_frame_pkg.sv", "dv/tb/ext/chn_ext_cases_pkg.sv",
+    "dv/model/chn_frame_pkg.sv", "dv/model/chn_pcap_pkg.sv",
+    "dv/tb/ext/chn_ext_cases_pkg.sv",
     "dv/tb/ext/chn_ext_tb_pkg.sv", "dv/tb/ext/chn_ext_if.sv", "dv/tb/ext/chn_ext_tb.sv",
 ]
 

@@ -1,0 +1,120 @@
+Architecture
+============
+
+The classifier is one fixed-latency pipeline that never stalls. Every header
+accepted at the input runs through the same stages and leaves as one result,
+so results come out in header order without reorder logic. Rule updates use
+the same pipeline: the update engine reads the tables by injecting probes
+into cycles that carry no header, so lookups and updates share one set of
+hash units, RAM read ports and comparators. Flow control sits at the two
+ends. Admission takes a header only when the result queue has a slot reserved
+for it, so a stall of the result sink only drains the pipeline.
+
+The block runs in one clock domain at 600 MHz (1,667 ps) on ASAP7. The
+asynchronous reset is released through the synchronizer wrapper
+``chn_reset_sync``.
+
+Units
+-----
+
+==========================  ==================================================
+Unit                        Job
+==========================  ==================================================
+``chn_admission``           Header handshake, credit count, generation tag,
+                            the one-cycle update bubble in 256
+``chn_key_extract``         Ethernet, VLAN, IPv4 and IPv6 with the extension
+                            walk, L4 fields, exception class, 308-bit key
+``chn_mask_hash``           Probe injection, per-table key mask, two H3
+                            hashes per table, row addresses
+``chn_tuple_table``         Two ways of ``chn_ram_1r1w``, write-forward
+                            merge, key compare and hit select per table
+``chn_write_forward``       One registered copy of the engine's write command
+                            and a row-match flag per way
+``chn_overflow``            Ternary compare of every entry and the best-hit
+                            tree
+``chn_resolver``            Best hit over the tables and the overflow
+``chn_result``              Exception action, result queue, credit return
+``chn_update_engine``       Commands, probes, kick-path search and moves,
+                            commit, drain and sync
+``chn_csr``                 AXI4-Lite registers, command and status FIFOs,
+                            counters, interrupt
+==========================  ==================================================
+
+Pipeline
+--------
+
+Stage N is the cycle N after the header handshake. Each unit meets its
+latency exactly, and the package ``chn_acl_pkg`` derives every figure below
+from the unit latencies.
+
+=========  ==================  ====================================================
+Stages     Unit                Work
+=========  ==================  ====================================================
+s0 - s1    admission           beat, tuser and generation tag registered
+s1 - s16   key extractor       L2 and tags, L3 base and checks, three extension
+                               steps, L4 fields, class, key
+s16 - s19  mask and hash       probe mux, AND mask, H3 XOR trees in two levels,
+                               row index registered
+s19 - s21  tuple tables        macro read, forward merge, compare and select
+s17 - s21  overflow            ternary compare, then the 64-to-1 tree
+s21 - s26  resolver            best hit over 17 sources
+s26 - s28  result              exception action, queue write and bypass read
+=========  ==================  ====================================================
+
+The pipeline depth is 28 cycles and the credit limit 29, the depth plus the
+one-cycle credit return. A probe accepted in s16 gives the engine its
+response in s21. After a commit, the engine waits 21 cycles until no header
+with the old tag can still read a generation bit.
+
+Tables and RAM
+--------------
+
+A table has two ways of ROWS_PER_WAY rows. A row is a bucket of four 340-bit
+entries (masked key, priority, rule index and two generation bits), so one
+way is a 1R1W array of ROWS_PER_WAY x 1,360 bits with a per-bit write mask.
+``chn_ram_1r1w`` maps arrays above 4,096 bits onto fakeregfile_128x64 macros
+(22 columns, and banks of 128 rows), and smaller arrays onto flops. At the
+default size the tables use 704 macros.
+
+The hash unit's row register drives the macro read address directly. The
+macro returns the row in the next cycle, about 218 ps after the clock, and
+the compare against the masked key, the generation check and the one-hot
+select of the hit finish in that cycle.
+
+The engine owns every write port. It writes one entry, or one set of
+generation bits in a sync, in a cycle, over one bus that every table shares.
+A lookup that reads a row in the cycle the engine writes it must see the new
+row, and the macro does not promise that. ``chn_write_forward`` keeps one
+registered copy of the write command for the whole block and a registered
+row-match flag per way, and each table merges the copy into the way's read
+data under its flag.
+
+Update engine
+-------------
+
+The engine executes one command at a time. Inserts and deletes change only
+the shadow generation and become visible at a commit.
+
+- Insert. A key probe reads both buckets of the target table and the
+  overflow match vector. A free slot takes the entry. With both buckets full
+  the engine searches a kick path without writing (random walk, at most
+  KICK_BOUND moves, never the same slot twice), then executes it backwards,
+  re-reading each source before it writes its copy, and clears no source
+  before the copy is written. A failed search leaves the tables unchanged
+  and spills the rule to the overflow.
+- Delete. The shadow bit of the matching entry is cleared. The overflow is
+  searched only by equal descriptor and equal value.
+- Commit. The generation flips between two admission cycles. After the drain
+  the engine syncs every row marked in the dirty bitmap and then the
+  overflow, so that the shadow equals the new active generation.
+
+The engine takes a probe slot in any cycle without a header. With a probe
+waiting and no free slot, admission gives one bubble at the next 256-cycle
+boundary, so the sustained rate is at least 255/256 headers per cycle.
+
+Area
+----
+
+At the default size the tables hold 5.57 Mbit in 704 macros. The overflow
+array holds its 64 entries in flops. The synthesized figures per unit are in
+the README, from ``make synth``.

@@ -78,8 +78,13 @@ default size the tables use 704 macros.
 
 The hash unit's row register drives the macro read address directly. The
 macro returns the row in the next cycle, about 218 ps after the clock, and
-the compare against the masked key, the generation check and the one-hot
-select of the hit finish in that cycle.
+the forward merge, the key compare, the generation check and the one-hot
+select of the hit finish in that cycle. The key travels as one shared
+register, and each table applies its own static mask beside the compare, so
+no table keeps a key copy or a full-row register of its own.
+
+The overflow array compares all entries in s17 and reduces the 64 hits by
+two compare-and-select levels in each of s18, s19 and s20.
 
 The engine owns every write port. It writes one entry, or one set of
 generation bits in a sync, in a cycle, over one bus that every table shares.
@@ -105,8 +110,10 @@ the shadow generation and become visible at a commit.
 - Delete. The shadow bit of the matching entry is cleared. The overflow is
   searched only by equal descriptor and equal value.
 - Commit. The generation flips between two admission cycles. After the drain
-  the engine syncs every row marked in the dirty bitmap and then the
-  overflow, so that the shadow equals the new active generation.
+  the engine syncs the overflow and then every row marked in the dirty
+  bitmap, so that the shadow equals the new active generation. The search of
+  the bitmap takes two registered stages, a per-group summary and then the
+  lowest row within the lowest dirty group.
 
 The engine takes a probe slot in any cycle without a header. With a probe
 waiting and no free slot, admission gives one bubble at the next 256-cycle
@@ -115,6 +122,6 @@ boundary, so the sustained rate is at least 255/256 headers per cycle.
 Area
 ----
 
-At the default size the tables hold 5.57 Mbit in 704 macros. The overflow
-array holds its 64 entries in flops. The synthesized figures per unit are in
-the README, from ``make synth``.
+At the default size the tables hold 5.57 Mbit in 704 macros, and the
+overflow array holds its 64 entries in flops. The cell, flop and area
+figures per unit come from ``make synth`` and are given in the README.

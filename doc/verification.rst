@@ -60,7 +60,11 @@ Top level (``dv/tb/top/``)
   scoreboard that checks every result in order, one per header, against the
   rule list of an epoch whose parity matches the result's generation bit and
   that lies between the commits completed and the commits pushed before the
-  header was accepted. A latency monitor measures every header.
+  header was accepted. A latency monitor measures every header. The tests
+  run at the default size (16 tables, 128 rows, 64 overflow entries). For
+  the parameter range, random_lookup, counters, reset_midtraffic and
+  kick_invariants also run at 4/32/16, 16/256/64, 4/256/64, 16/32/16 and
+  8/128/64, fill_target at 32 and 256 rows, and elephant_kicks at 4/32/16.
 
 Top-level tests
 ---------------
@@ -157,16 +161,52 @@ Target (requirements)                      Test                         Measured
 =========================================  ===========================  ==============================
 595/600 headers per cycle, no updates      throughput                   100,000 headers in 100,000
                                                                         cycles
-595/600 headers per cycle with 100,000     insert_rate_target           0.9985 headers per cycle;
-inserts per second at 85% load                                          100 of 100 inserts completed,
-                                                                        0.99 inserts per 6,000 cycles,
-                                                                        4.77 probes per insert
-Fixed latency of at most 40                latency, every test          27 cycles for every header that
+595/600 headers per cycle with 100,000     insert_rate_target           0.9987 headers per cycle;
+inserts per second at 85% load                                          100 of 100 offered inserts
+                                                                        completed at both seeds, mean
+                                                                        insert time 1,115 and 1,254
+                                                                        cycles, longest 9,925 and
+                                                                        11,537, FIFO peak 4 of 8
+Fixed latency of at most 40                latency, every test          28 cycles for every header that
                                                                         met an empty queue
-90% fill before the first failure          fill_target                  lowest table 94.3% (128 rows),
-                                                                        92.5% (32 rows), 93.9% (256
-                                                                        rows)
+90% fill before the first failure          fill_target                  lowest table 94% (128 rows),
+                                                                        91% (32 rows)
+200,000-header mutation campaign, no       mutation_campaign            4 x 50,000 headers, class
+hang, class counts printed                                              counts of model and results
+                                                                        equal
 =========================================  ===========================  ==============================
+
+Cover points
+------------
+
+Every cover point below is required by the test that names it, which fails
+when its run does not reach it. The bound checkers also carry SVA cover
+properties, which are not collected into a report yet.
+
+==================================================  ======================
+Cover point                                         Required by
+==================================================  ======================
+Results of both generations seen                    commit_midflight
+A header met an empty queue, one had the sink       latency, pcap_cases
+ready throughout
+An insert under traffic took a cuckoo path          kick_invariants
+A delete met a rule moved by the insert before it   update_corners
+An insert failed at the bound (per table)           fill_target,
+                                                    update_corners
+The elephant's rule moved while it was looked up    elephant_kicks
+An engine write met a lookup read of the same row   elephant_kicks
+Every class with every action; every class hit      exc_actions
+its own exact key
+Every mutation operator applied, every class        mutation_campaign
+raised
+Every class in the captures                         pcap_cases
+A counter read met a result taken in its            counters
+handshake cycle; spills in two tables
+A kick search or move in progress at the reset;     reset_midtraffic
+commands, headers and results in flight
+A header offered when s_hdr_tready rose after       reset_midtraffic
+reset
+==================================================  ======================
 
 Mutants
 -------
@@ -182,27 +222,31 @@ Known gaps
 
 - An extension chain that ends exactly at byte 128 cannot occur behind
   Ethernet framing, because every header starts at an offset of 2 modulo 4.
-  The extractor testbench covers chains that end at bytes 118, 122 and 126,
-  and upper-layer headers that start at bytes 126 and 134.
-- The latency bound after a sink stall (CREDIT_LIMIT + 1) is checked but was
-  never reached. With the sink ready the highest latency seen was 27.
+  The extractor testbench and the captures cover chains whose last needed
+  byte is 119, 123 and 127, and headers that start at bytes 126, 130 and 134.
+  For the same reason a window check of ``>`` instead of ``>=`` cannot be
+  told apart.
+- The latency bound after a sink stall (CREDIT_LIMIT + 1 = 30) is checked
+  but was never reached. With the sink ready the highest latency seen was 28.
 - In commit_midflight most headers have an open epoch range, so two epochs of
   the same parity can both be accepted for one header.
-- The insert-rate window ends at the 600,000th cycle, but the last insert,
-  delete and commit complete 5,145 cycles later, so the measured rate is 0.99
-  inserts per 6,000 cycles although every offered insert completed. A single
-  insert with a long kick path takes up to 8,425 cycles under full traffic,
-  because the engine gets one probe slot per 256 cycles.
+- COUNT_HI carries counter bits 47 to 32, which no simulation reaches, so the
+  latched high word and the carry between the 24-bit halves are checked only
+  by the CSR checker's model at low counts.
+- A SPILL_COUNT read in the cycle of a spill is not covered, and the spill
+  counts are exact only with no command outstanding.
+- update_corners does not reach its "delete met a moved rule" cover point at
+  4 tables and 32 rows, so the parameter range runs kick_invariants there.
+- A lookup that returned exactly the old row in a write cycle would also be
+  correct, so no lookup result can show a missing forward. The tuple-table
+  checker asserts instead that every read equals the row after the write of
+  its own cycle.
 
-Planned
--------
+Not built
+---------
 
-These checks belong to later work and are not built yet: the Scapy captures
-and the tshark cross-check of the parsing model, the random-mutation campaign
-of 200,000 headers through the top level, the counters and their tests, reset
-tests in mid-traffic and in the first cycle after reset, the parameter range
-in make test, coverage, formal proofs, ``make synth`` at full size and
-``make pnr``. The layout runs go unit by unit at the smallest parameters from
-one configuration and SDC, and they include the update engine, admission and
-mask and hash for one table besides the tuple table, the overflow array, the
-key extractor and the resolver with the result queue and command unit.
+Line and branch coverage with its report, formal proofs, ``make pnr`` (the
+unit layout runs at the smallest parameters, which include the update engine,
+admission and mask and hash besides the tuple table, the overflow array, the
+key extractor and the resolver with the result queue and command unit) and
+the gate-level run of the synthesized netlist from X.

@@ -42,33 +42,46 @@ on ASAP7.
   a commit switches generations between two headers.
 - Cuckoo inserts with a random-walk kick-path search of up to KICK_BOUND
   moves, spill to the overflow array after a failed search.
-- Fixed pipeline of 27 cycles and a credit limit of 28, so a sink stall only
+- Fixed pipeline of 28 cycles and a credit limit of 29, so a sink stall only
   drains the pipeline.
+- Per-table write forwarding from one registered copy of the engine's write
+  command, so a lookup that reads a row in the cycle the engine writes it
+  sees the new row.
+- Registers over AXI4-Lite with 48-bit packet, miss, exception-class,
+  match and spill counters, occupancy words and an interrupt, described for
+  software by the C header [include/chn_acl_regs.h](include/chn_acl_regs.h).
 
-The specification is in [doc/interface.rst](doc/interface.rst). The update
+The specification is in [doc/interface.rst](doc/interface.rst) and the
+architecture notes in [doc/architecture.rst](doc/architecture.rst). The update
 protocol's model check is described in
 [doc/update_protocol.rst](doc/update_protocol.rst), and the review findings
 are kept in [doc/design_review.rst](doc/design_review.rst).
 
 ## Running
 
-The tools are Verilator 5, slang, Yosys with read_slang, Verible, Python 3
-and, for the protocol models, rumur.
+The tools are Verilator 5, slang, Yosys with read_slang, Verible, Python 3,
+tshark and Scapy (installed by `.ci/run`), the OpenROAD flow with its ASAP7
+platform for `make synth`, and rumur for the protocol models.
 
 ```
 make lint      # Verilator -Wall, slang and the Verible format check on the default build
 make elab      # Yosys: no latch, combinational loop, undriven or multiply driven net
-make test      # self-checking unit and top-level tests, fixed seeds, assertions on
+make test      # register header, parsing model, captures, unit and top-level tests
 make mutants   # the one-line faults of dv/mutants/mutants.tsv, each on a copy of the RTL
+make synth     # full default build through the OpenROAD flow's synthesis, timed at WC (outside CI)
 make model     # rumur models of the update protocol (outside CI)
 ```
 
 The test command, which CI runs through `.ci/run`, is
-`make lint elab test mutants`.
+`make lint elab test mutants`. `make -j` runs the top-level tests side by
+side.
 
-The tests are the extractor testbench (`dv/tb/ext`), the update engine
-testbench (`dv/tb/eng`) and the top-level testbench (`dv/tb/top`). The test
-plan is in [doc/verification.rst](doc/verification.rst).
+The tests are the register header check (`make test-regs`), the capture
+cross-check against tshark (`make test-pcap`), the extractor testbench
+(`dv/tb/ext`), the update engine testbench (`dv/tb/eng`) and the top-level
+testbench (`dv/tb/top`), which runs at the default size and at five sizes
+across the parameter range. The test plan is in
+[doc/verification.rst](doc/verification.rst).
 
 ## Measured results
 
@@ -78,41 +91,48 @@ is given.
 | Target | Result |
 |---|---|
 | 595/600 headers per cycle | 100,000 headers in 100,000 cycles (throughput) |
-| 595/600 headers per cycle with one insert per 6,000 cycles at 85% load | 0.9985 headers per cycle, 100 of 100 inserts completed, 4.77 probes per insert (insert_rate_target) |
-| Fixed latency of at most 40 cycles | 27 cycles for every header that met an empty result queue (every top-level test) |
-| 90% fill per table before the first insert failure, 128-kick bound | lowest table 94.3% at 128 rows, 92.5% at 32 rows, 93.9% at 256 rows (fill_target) |
-| Mutants | 28 of 30 killed; M18 proved equivalent by eqy and M35 waived with its reason in the table (make mutants) |
+| 595/600 headers per cycle with one insert per 6,000 cycles at 85% load | 0.9987 headers per cycle at both seeds; 100 of 100 offered inserts completed, mean insert time 1,115 and 1,254 cycles, longest 9,925 and 11,537, command FIFO peak 4 of 8, no backlog growth (insert_rate_target) |
+| Fixed latency of at most 40 cycles | 28 cycles for every header that met an empty result queue, malformed or not (every top-level test) |
+| 90% fill per table before the first insert failure, 128-kick bound | lowest table 94% at 128 rows, 91% at 32 rows (fill_target) |
+| Mutation campaign of at least 200,000 headers, no hang, class counts printed | 4 runs of 50,000 headers, every result checked, class counts of the model and of the results equal (mutation_campaign) |
+| A resident rule is never missed during a move | 290,213 and 377,563 lookups of a rule that kick paths moved, 261 and 325 lookup reads in the cycle of an engine write of the same row, no miss (elephant_kicks at 4 tables and 32 rows) |
+| Mutants | see `make mutants` below |
+| 600 MHz at the slow corner | see `make synth` below |
 
-Synthesis and layout have not been run, so the 600 MHz clock is a design
-intent that no timing report backs yet.
+SYNTH_RESULTS
 
 ## Known issues
 
-- Not built yet: the packet, miss, exception-class and per-table counters,
-  the C register header, the Scapy captures with the tshark cross-check, the
-  200,000-header mutation campaign through the top level, reset tests in
-  mid-traffic, the parameter range in make test, coverage, formal proofs,
-  `make synth` and `make pnr`.
-- Timing at 600 MHz is unproven because no synthesis has been run.
-- The insert-rate run measures 0.99 inserts per 6,000 cycles, because the
-  last insert, delete and commit finish 5,145 cycles after its 600,000-cycle
-  window. Every offered insert completed. One insert with a long kick path
-  took 8,425 cycles under full traffic, since the engine gets one probe slot
-  in 256 cycles.
-- The latency bound after a sink stall (29 cycles) is checked but was never
-  approached. With the sink ready no header took more than 27 cycles.
+- Not built yet: line and branch coverage with its report, formal proofs,
+  `make pnr` (unit layout runs at the smallest parameters) and the
+  gate-level run of the synthesized netlist from X.
+- `make synth` times the netlist before placement, after `repair_design
+  -pre_placement` has buffered the high-fanout nets, with no wire estimate
+  and ideal clocks. Hold is not reported. The port delays (500 ps max, 50
+  and 20 ps min) are the project's own budget, since no requirement gives
+  one. Layout may still find paths that miss.
+- The rumur models of the update protocol were run at the earlier stage
+  numbers (probe injection at cycle 13, drain 20) and not again after the
+  re-staging. The drain of 21 keeps 5 cycles of margin over the overflow
+  check where the models had 7.
+- The extractor's three added stages cost about 3,400 flops. A quick unit
+  synthesis without buffering showed the earlier first stage and walk steps
+  already within 1,667 ps, so the extra stages were taken because a reading
+  of the RTL put those paths at the budget.
+- The per-table selected-entry register at s21 (340 bits a table) remains,
+  because dropping it needs a table number in the probe.
+- A long kick path under full traffic takes up to about 11,500 cycles for
+  one insert, because the engine gets one probe slot in 256 cycles.
+- The latency bound after a sink stall (30 cycles) is checked but was never
+  approached. With the sink ready no header took more than 28 cycles.
 - An extension chain cannot end exactly at byte 128 behind Ethernet framing,
   because every header starts at an offset of 2 modulo 4. The tests cover
-  chains that end at bytes 118, 122 and 126.
-- The RAM wrapper registers the write data and mask of every way for its
-  same-row forwarding, about 2,700 flops a way and 87,000 at the default size.
-- The update engine's main file has about 680 lines of logic, above the
-  600-line guideline.
-- A reading of the RTL (no synthesis) puts these paths at or above the
-  1,667 ps budget: the extractor's first stage (tag, EtherType, L3 offset
-  and a 17-bit length subtraction in one cycle), the offset and datagram-end
-  arithmetic of each extension-walk step, the engine's 256-bit dirty-row
-  search feeding the probe register, and the engine's write bus, which one
-  register drives to every macro of every table.
-- The RAM wrapper's read-bank and forwarding select flops are loaded with
-  each read and have no reset. Nothing reads them before their first load.
+  chains whose last needed byte is 119, 123 and 127.
+- COUNT_HI (counter bits 47 to 32) is never reached in simulation, so the
+  latched high word and the 24-bit carry are only checked at low counts. A
+  SPILL_COUNT read in the cycle of a spill is not covered.
+- update_corners does not reach its "delete met a moved rule" cover point at
+  4 tables and 32 rows, so the parameter range runs kick_invariants at that
+  size instead.
+- elephant_kicks moves its rule only on some random key sets, so it runs
+  rounds past the planned 24 (up to 72) until the rule has moved.

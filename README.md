@@ -73,8 +73,8 @@ make model     # rumur models of the update protocol (outside CI)
 ```
 
 The test command, which CI runs through `.ci/run`, is
-`make lint elab test mutants`. `make -j` runs the top-level tests side by
-side.
+`make lint elab test mutants`, with `make -j` for `test` so that the
+top-level tests run side by side.
 
 The tests are the register header check (`make test-regs`), the capture
 cross-check against tshark (`make test-pcap`), the extractor testbench

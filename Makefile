@@ -42,7 +42,7 @@ TOP_TESTS ?= $(addprefix $(TOP_SIZE):,six_rule:1 six_rule:2 random_lookup:1 rand
 ENG_SIZES ?= 4/32/16 16/128/64
 
 .PHONY: all lint elab synth test test-ext test-eng test-top test-model test-regs test-pcap mutants \
-	model clean
+	mutant-proofs model clean
 
 all: lint elab test
 
@@ -171,6 +171,10 @@ test-pcap: $(BUILD)/pcap_dump/Vchn_pcap_dump
 # MUTANTS (deliberate test bugs, each applied to a copy of the RTL)
 mutants:
 	python3 scripts/mutants_run.py --build $(BUILD)/mutants -j $(JOBS)
+
+# eqy proofs of the rows the table marks equivalent (outside CI, about ten minutes each)
+mutant-proofs:
+	python3 scripts/mutants_run.py --build $(BUILD)/mutants --prove
 
 # UPDATE PROTOCOL MODELS (rumur, outside CI)
 MODEL_THREADS ?= 4

@@ -13,7 +13,9 @@ BASELINE-FAIL and not run.
 
 The exit status is non-zero when a row that is not waived survived, when a
 row could not be judged (NO-BUILD, LINE-GONE, TIME-OUT, BASELINE-FAIL) or
-when the table waives more than two rows.
+when the table waives more than two rows. A waiver that starts with
+"equivalent:" is an equivalence proof, dv/mutants/<id>.eqy, and does not count
+as one of the two; --prove runs those proofs with eqy instead of the tests.
 """
 
 import argparse
@@ -201,6 +203,31 @@ def execute(name, test, work, row, args):
     return ("PASS" if passed else "FAIL"), reason
 
 
+def equivalent(row):
+    return row["waiver"].strip().startswith("equivalent:")
+
+
+def prove(row, args):
+    """Run the row's eqy proof on flat copies of rtl/, gold/ as is, gate/ mutated."""
+    work = os.path.join(args.build, f"prove_{row['id']}")
+    problem = prepare(work, row)
+    if problem:
+        return False, problem
+    for side, source in (("gold", ROOT), ("gate", work)):
+        os.makedirs(os.path.join(work, side))
+        for path in glob.glob(os.path.join(source, "rtl", "*.sv")):
+            shutil.copy(path, os.path.join(work, side))
+    script = os.path.join(ROOT, "dv", "mutants", f"{row['id']}.eqy")
+    shutil.copy(script, work)
+    log = os.path.join(work, "eqy.log")
+    with open(log, "w") as handle:
+        done = subprocess.run(["eqy", "-f", os.path.basename(script)], cwd=work, stdout=handle,
+                              stderr=subprocess.STDOUT, env=dict(os.environ, TMPDIR="/tmp"))
+    with open(log, errors="replace") as handle:
+        passed = done.returncode == 0 and re.search(r"DONE \(PASS", handle.read()) is not None
+    return passed, log
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
     parser.add_argument("--table", default=TABLE)
@@ -213,6 +240,7 @@ def main():
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--run-timeout", type=int, default=900)
     parser.add_argument("--keep", action="store_true", help="keep the mutant builds")
+    parser.add_argument("--prove", action="store_true", help="run the equivalence proofs only")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     for folder in ("rtl", "dv"):
@@ -221,7 +249,20 @@ def main():
             sys.exit(f"mutants_run: the build folder must lie outside {folder}/")
 
     table = read_table(args.table)
-    waived = [row for row in table if row["waiver"].strip()]
+    waived = [row for row in table if row["waiver"].strip() and not equivalent(row)]
+    for row in table:
+        if equivalent(row) and not os.path.exists(
+                os.path.join(ROOT, "dv", "mutants", f"{row['id']}.eqy")):
+            sys.exit(f"mutants_run: {row['id']} claims equivalence without {row['id']}.eqy")
+    if args.prove:
+        os.makedirs(args.build, exist_ok=True)
+        proofs = [row for row in table if equivalent(row) and (not args.id or row["id"] in args.id)]
+        failed = 0
+        for row in proofs:
+            passed, detail = prove(row, args)
+            failed += not passed
+            print(f"{row['id']}\t{'PROVED' if passed else 'NOT-PROVED'}\t{detail}", flush=True)
+        sys.exit(1 if failed or not proofs else 0)
     rows = [row for row in table
             if (not args.unit or row["unit"] in args.unit) and (not args.id or row["id"] in args.id)]
     if not rows:

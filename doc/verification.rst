@@ -215,7 +215,10 @@ Mutants
 ``scripts/mutants_draw.py``, half in control logic. They are deliberate test
 bugs, applied only to copies of the RTL by ``scripts/mutants_run.py``. Each row
 names the test expected to catch it. ``make mutants`` runs them all and fails
-on a survivor that is not waived in the table.
+on a survivor that is not waived in the table. A row whose waiver starts with
+"equivalent:" has an eqy proof in ``dv/mutants/`` (M18 and M45), which
+``make mutant-proofs`` runs outside CI. At most two other rows are waived
+(M35 and M42, reset values that nothing observes).
 
 Known gaps
 ----------

@@ -96,7 +96,7 @@ is given.
 | 90% fill per table before the first insert failure, 128-kick bound | lowest table 94% at 128 rows, 91% at 32 rows (fill_target) |
 | Mutation campaign of at least 200,000 headers, no hang, class counts printed | 4 runs of 50,000 headers, every result checked, class counts of the model and of the results equal (mutation_campaign) |
 | A resident rule is never missed during a move | 290,213 and 377,563 lookups of a rule that kick paths moved, 261 and 325 lookup reads in the cycle of an engine write of the same row, no miss (elephant_kicks at 4 tables and 32 rows) |
-| Mutants | see `make mutants` below |
+| Mutants (30 one-line faults) | 26 killed; M18 and M45 proved equivalent by eqy (make mutant-proofs); M35 and M42 waived, reset values that nothing observes, with their reasons in the table (make mutants) |
 | 600 MHz at the slow corner | see `make synth` below |
 
 SYNTH_RESULTS

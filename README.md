@@ -97,9 +97,36 @@ is given.
 | Mutation campaign of at least 200,000 headers, no hang, class counts printed | 4 runs of 50,000 headers, every result checked, class counts of the model and of the results equal (mutation_campaign) |
 | A resident rule is never missed during a move | 290,213 and 377,563 lookups of a rule that kick paths moved, 261 and 325 lookup reads in the cycle of an engine write of the same row, no miss (elephant_kicks at 4 tables and 32 rows) |
 | Mutants (30 one-line faults) | 26 killed; M18 and M45 proved equivalent by eqy (make mutant-proofs); M35 and M42 waived, reset values that nothing observes, with their reasons in the table (make mutants) |
-| 600 MHz at the slow corner | see `make synth` below |
+| 600 MHz at the slow corner | met before placement, worst slack +372.7 ps (make synth, below) |
 
-SYNTH_RESULTS
+### Synthesis (make synth)
+
+The default build (16 tables, 128 rows, 64 overflow entries) synthesized by
+the OpenROAD flow's Yosys step for ASAP7 with the 704 fakeregfile_128x64
+macros as library cells, and timed by OpenSTA at the slow corner (WC)
+against `syn/chn_acl.sdc` at 1,667 ps, after `repair_design -pre_placement`
+has buffered the high-fanout nets. Data pins only: recovery and removal
+checks are excluded before the reset tree is buffered.
+
+| Unit | Cells | Flops | Macros | Area (um2) |
+|---|---|---|---|---|
+| admission | 3,460 | 1,066 | 0 | 672 |
+| key extractor | 41,545 | 11,600 | 0 | 6,898 |
+| mask and hash | 74,753 | 8,607 | 0 | 10,667 |
+| tuple tables (16) | 301,527 | 6,512 | 704 | 226,539 |
+| overflow | 219,388 | 44,753 | 0 | 33,178 |
+| resolver | 5,554 | 681 | 0 | 741 |
+| result | 6,782 | 1,277 | 0 | 950 |
+| update engine | 44,057 | 5,485 | 0 | 5,569 |
+| command and status | 34,953 | 6,346 | 0 | 4,950 |
+| top level (reset, forward unit, meta delay) | 2,234 | 520 | 0 | 396 |
+| total | 734,253 | 86,847 | 704 | 290,560 |
+
+Worst setup slack +372.7 ps (no negative slack), on the engine's overflow
+write bus into the overflow entries. Before the re-staging the same flow gave
+848,941 cells and 151,211 flops, and a worst slack of +380.8 ps after
+buffering (−12,199 ps without it, all on the RAM wrapper's forwarding
+registers). The write forwarding and write-bus registers are 994 flops.
 
 ## Known issues
 

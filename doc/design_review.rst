@@ -168,8 +168,8 @@ to 16 come from a read of the first complete RTL and were fixed in the RTL.
        stages per walk step), the dirty-row search is two registered stages,
        and the write bus leaves the engine straight from its register.
        ``make synth`` times the full default build at the slow corner.
-     - ``make synth`` (worst and total negative slack, 20 worst paths); the
-       README lists what still misses.
+     - ``make synth`` (worst and total negative slack, 20 worst paths): no
+       negative slack at the slow corner before placement.
 
 Cases worked through and found sound: cuckoo moves with the copy written
 before the source is overwritten and both ways read in one cycle with write

@@ -137,7 +137,9 @@ registers). The write forwarding and write-bus registers are 994 flops.
   -pre_placement` has buffered the high-fanout nets, with no wire estimate
   and ideal clocks. Hold is not reported. The port delays (500 ps max, 50
   and 20 ps min) are the project's own budget, since no requirement gives
-  one. Layout may still find paths that miss.
+  one. Layout may still find paths that miss. The run takes about 75
+  minutes, most of it Yosys's ABC on the 16 tables one after another, so it
+  is outside CI.
 - The rumur models of the update protocol were run at the earlier stage
   numbers (probe injection at cycle 13, drain 20) and not again after the
   re-staging. The drain of 21 keeps 5 cycles of margin over the overflow

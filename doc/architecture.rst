@@ -88,10 +88,13 @@ two compare-and-select levels in each of s18, s19 and s20.
 
 The engine owns every write port. It writes one entry, or one set of
 generation bits in a sync, in a cycle, over one bus that every table shares.
-The bus crosses the block, and one slot's decoded write mask drives about 340
-mask pins in each way, so each table registers the write command (363 flops
-at the default size) and decodes it in the next cycle. Every write therefore
-reaches the RAM one cycle after the bus shows it, in the engine's order.
+The bus crosses the block, so each table registers the write command and
+its data. One slot's write mask covers about 340 mask pins in each way, so
+the table decodes the slot enables from the bus and registers a copy of them
+for every macro column, which drives only that macro's mask pins (66
+enable flops a table at the default size, kept apart in synthesis). Every
+write therefore reaches the RAM one cycle after the bus shows it, in the
+engine's order.
 A lookup that reads a row in the cycle a write lands in it must see the new
 row, and the macro does not promise that. ``chn_write_forward`` registers the
 bus once in step with the tables, matches the reads of s19 against that

@@ -293,6 +293,13 @@ module chn_fv_forward
         assert (shadow_q == '0);
       end
 
+      // Helper invariant: while the initialization runs, the table's write
+      // registers hold zero data and every mask enable is set.
+      if (!tbl_init_done) begin
+        assert (u_tuple_table.write_q == '0 && u_tuple_table.write_sync_bits_q == '0);
+        assert (u_tuple_table.ram_wr_mask == '1);
+      end
+
       // A read returns the row with its own cycle's write applied, so after
       // a same-cycle write it returns the new entry.
       if (track_read_s20) begin

@@ -81,10 +81,11 @@ module chn_tuple_table
   // ---------------------------------------------------------------------------
   // WRITE REGISTER
   // ---------------------------------------------------------------------------
-  // The write command crosses the block, and its decoded mask fans out to
-  // every macro, so the command is registered here and decoded in the next
-  // cycle. Every write lands one edge after the engine's bus shows it, and the
-  // forwarding unit matches reads against the same delayed write.
+  // The write command crosses the block, so it is registered here and lands
+  // one edge after the engine's bus shows it. The forwarding unit matches
+  // reads against the same delayed write. The engine never writes before
+  // init is done, so the reset value of the data register is what the init
+  // sequence writes.
   logic                             entry_write;
   logic                             sync_write;
   logic                             write_load;
@@ -110,32 +111,115 @@ module chn_tuple_table
 
   always_ff @(posedge clk) begin
     if (write_load) begin
-      write_row_q       <= eng_tbl_wr.row[ROW_BITS-1:0];
+      write_row_q <= eng_tbl_wr.row[ROW_BITS-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q           <= '0;
+      write_sync_bits_q <= '0;
+    end else if (write_load) begin
       write_q           <= chn_tbl_fwd(eng_tbl_wr);
       write_sync_bits_q <= eng_tbl_sync_bits;
     end
   end
 
   // ---------------------------------------------------------------------------
+  // WRITE MASK REGISTERS
+  // ---------------------------------------------------------------------------
+  // Every macro column has its own registers for the slot enables of the bits
+  // it holds, so no enable net reaches beyond one macro's mask pins. They
+  // carry keep because synthesis would merge the copies back into one. Init
+  // writes whole rows, so the enables are set while init runs.
+  localparam int unsigned MACRO_W = 64;
+  localparam int unsigned COLUMNS = (RAM_ROW_W + MACRO_W - 1) / MACRO_W;
+
+  logic                                                    init_next;
+  logic [NUM_WAYS-1:0][SLOTS_PER_BUCKET-1:0]               entry_en_next;
+  logic [NUM_WAYS-1:0][SLOTS_PER_BUCKET-1:0][NUM_GENS-1:0] valid_en_next;
+  logic [NUM_WAYS-1:0][       RAM_ROW_W-1:0]               ram_wr_mask;
+
+  assign init_next = !init_done_q && (init_row_q != ROW_BITS'(ROWS_PER_WAY - 1));
+
+  always_comb begin
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      for (int unsigned slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
+        logic slot_write;
+
+        slot_write = entry_write && (eng_tbl_wr.way == way[0]) && (eng_tbl_wr.slot == slot[1:0]);
+        entry_en_next[way][slot] = init_next || (slot_write && eng_tbl_wr.entry_en);
+        valid_en_next[way][slot] = {NUM_GENS{init_next}}
+            | ({NUM_GENS{sync_write || slot_write}} & eng_tbl_wr.valid_en);
+      end
+    end
+  end
+
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_mask_way
+    for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+      localparam int unsigned LOW_BIT = column * MACRO_W;
+      localparam int unsigned HIGH_BIT =
+          (LOW_BIT + MACRO_W < RAM_ROW_W) ? LOW_BIT + MACRO_W - 1 : RAM_ROW_W - 1;
+
+      for (genvar slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin : g_slot
+        localparam int unsigned VALID_LOW = slot * ENTRY_W;
+        localparam int unsigned VALID_HIGH = VALID_LOW + NUM_GENS - 1;
+        localparam int unsigned ENTRY_LOW = VALID_HIGH + 1;
+        localparam int unsigned ENTRY_HIGH = VALID_LOW + ENTRY_W - 1;
+
+        // Key, priority and rule bits of the slot
+        if (ENTRY_LOW <= HIGH_BIT && ENTRY_HIGH >= LOW_BIT) begin : g_entry
+          localparam int unsigned FIRST = (ENTRY_LOW > LOW_BIT) ? ENTRY_LOW : LOW_BIT;
+          localparam int unsigned LAST = (ENTRY_HIGH < HIGH_BIT) ? ENTRY_HIGH : HIGH_BIT;
+          logic entry_en_q;
+
+          (* keep *)
+          always_ff @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              entry_en_q <= 1'b1;
+            end else begin
+              entry_en_q <= entry_en_next[way][slot];
+            end
+          end
+
+          assign ram_wr_mask[way][LAST:FIRST] = {(LAST - FIRST + 1) {entry_en_q}};
+        end
+
+        // Generation bits of the slot
+        if (VALID_LOW <= HIGH_BIT && VALID_HIGH >= LOW_BIT) begin : g_valid
+          localparam int unsigned FIRST = (VALID_LOW > LOW_BIT) ? VALID_LOW : LOW_BIT;
+          localparam int unsigned LAST = (VALID_HIGH < HIGH_BIT) ? VALID_HIGH : HIGH_BIT;
+          logic [NUM_GENS-1:0] valid_en_q;
+
+          (* keep *)
+          always_ff @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              valid_en_q <= '1;
+            end else begin
+              valid_en_q <= valid_en_next[way][slot];
+            end
+          end
+
+          assign ram_wr_mask[way][LAST:FIRST] = valid_en_q[LAST-VALID_LOW:FIRST-VALID_LOW];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // WRITE PORTS
   // ---------------------------------------------------------------------------
-  logic          [NUM_WAYS-1:0] ram_wr_en;
-  logic          [ROW_BITS-1:0] ram_wr_addr;
-  bucket_write_t [NUM_WAYS-1:0] ram_write;
+  logic        [NUM_WAYS-1:0] ram_wr_en;
+  logic        [ROW_BITS-1:0] ram_wr_addr;
+  chn_bucket_t [NUM_WAYS-1:0] ram_wr_data;
 
   assign ram_wr_addr = init_done_q ? write_row_q : init_row_q;
 
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
       ram_wr_en[way] = !init_done_q || write_en_q[way];
-      ram_write[way] =
-          bucket_write(write_q, write_sync_bits_q[way*SLOTS_PER_BUCKET+:SLOTS_PER_BUCKET]);
-
-      // Whole rows cleared during init
-      if (!init_done_q) begin
-        ram_write[way].data = '0;
-        ram_write[way].mask = '1;
-      end
+      ram_wr_data[way] =
+          bucket_write(write_q, write_sync_bits_q[way*SLOTS_PER_BUCKET+:SLOTS_PER_BUCKET]).data;
     end
   end
 
@@ -159,8 +243,8 @@ module chn_tuple_table
         .rd_data(ram_bucket_s20[way]),
         .wr_en  (ram_wr_en[way]),
         .wr_addr(ram_wr_addr),
-        .wr_data(ram_write[way].data),
-        .wr_mask(ram_write[way].mask)
+        .wr_data(ram_wr_data[way]),
+        .wr_mask(ram_wr_mask[way])
     );
   end
 

@@ -31,3 +31,10 @@ export CORE_UTILIZATION = $(or $(PNR_UTIL),50)
 export PLACE_DENSITY    = $(or $(PNR_DENSITY),0.60)
 
 export NUM_CORES := $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
+
+# CLOCK TREE
+# In the tuple table the dummy loads that balance the macro tree against the register tree
+# found no legal site between the macro halos, so there the trees are balanced by buffers only.
+ifeq ($(UNIT),chn_tuple_table)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+endif

@@ -38,3 +38,15 @@ export NUM_CORES := $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 ifeq ($(UNIT),chn_tuple_table)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
 endif
+
+# TUPLE TABLE MACROS
+# Left free, the macro placer lines the 44 macros up along the die edges, and the port buffers
+# then find no site beside their pins. The macros are fenced into the middle of the 206 um die
+# that 35% utilization gives, which leaves a 28 um ring for the ports and the logic.
+ifeq ($(UNIT),chn_tuple_table)
+export CORE_UTILIZATION = 35
+export RTLMP_FENCE_LX = 28
+export RTLMP_FENCE_LY = 28
+export RTLMP_FENCE_UX = 178
+export RTLMP_FENCE_UY = 178
+endif

@@ -35,7 +35,7 @@ TOP_TESTS ?= $(addprefix $(TOP_SIZE):,six_rule:1 six_rule:2 random_lookup:1 rand
 	mapped_v4:1 ovf_not_duplicate:1 irq_status_level:1 cmd_fifo_full:1 csr_readback:1 \
 	set_tuple_reuse:1 kick_invariants:1 update_corners:1 protocol_cases:1 exc_actions:1 \
 	exc_actions:2 mutation_campaign:1:HEADERS=20000 pcap_cases:1 pcap_cases:2 counters:1 \
-	irq_pending:1 irq_pending:2 reset_midtraffic:1) \
+	irq_pending:1 irq_pending:2 reset_midtraffic:1 toggle_sweep:1) \
 	$(TOP_SIZE):full_tie_order:1 \
 	4_32_16:fill_target:1 4_32_16:insert_rate_target:1 4_32_16:elephant_kicks:1 \
 	4_32_16:elephant_kicks:2 4_32_16:irq_pending:1 4_32_16:update_corners:1 \
@@ -200,7 +200,7 @@ $(BUILD)/top_runs/%.log: $(BUILD)/top_tb_$$(word 1,$$(subst ., ,$$*))/Vchn_tb_to
 	  $< +TEST=$$name +SEED=$$seed $(addprefix +,$(subst $(comma), ,$(word 4,$(subst ., ,$*)))) \
 	  +verilator+rand+reset+2 +verilator+seed+$$seed $(call coverage_file,$(@:.log=.dat)) \
 	  > $@.tmp 2>&1; \
-	  status=$$?; grep -h "^TEST \|(make test)" $@.tmp; \
+	  status=$$?; grep -h "^TEST \|(figure)" $@.tmp; \
 	  if [ $$status -ne 0 ] || ! grep -q "^TEST $$name: PASS" $@.tmp; then \
 	    echo "top test $$name seed $$seed ($(word 1,$(subst ., ,$*))) failed, log $@.tmp"; exit 1; \
 	  fi; mv $@.tmp $@

@@ -98,6 +98,9 @@ module chn_write_forward_checker
       eng_tbl_wr.en |-> 32'(eng_tbl_wr.row) < ROWS_PER_WAY)
   else $error("table write to row %0d past the table", eng_tbl_wr.row);
 
+  c_lookup_collision :
+  cover property (@(posedge clk) disable iff (!rst_n) hash_tbl_meta_s19.valid && written_s19 != '0);
+
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 

@@ -62,15 +62,15 @@ package chn_eng_tb_pkg;
     chn_key_t          value;
     logic [PRIO_W-1:0] prio;
     logic [RULE_W-1:0] rule;
-    bit                spilled;  // a table insert placed in the overflow, from table_index
+    bit                spilled;      // a table insert placed in the overflow, from table_index
   } chn_eng_rule_t;
 
   class chn_eng_rule_set;
-    chn_eng_tables   names;
-    chn_eng_rule_t   rules    [string];  // by identity
-    bit              contents [string];
-    int              per_table[];
-    int              spilled_per_table[];
+    chn_eng_tables names;
+    chn_eng_rule_t rules[string];  // by identity
+    bit            contents[string];
+    int            per_table                     [];
+    int            spilled_per_table             [];
 
     function new(chn_eng_tables names);
       this.names = names;
@@ -79,13 +79,13 @@ package chn_eng_tb_pkg;
     endfunction
 
     function string identity(chn_eng_rule_t rule);
-      return rule.is_ovf ? names.ovf_identity(rule.desc, rule.value)
-                         : names.tbl_identity(rule.table_index, rule.value);
+      return rule.is_ovf ? names.ovf_identity(rule.desc, rule.value) :
+          names.tbl_identity(rule.table_index, rule.value);
     endfunction
 
     function string content(chn_eng_rule_t rule);
-      return rule.is_ovf ? names.ovf_content(rule.desc, rule.value, rule.prio, rule.rule)
-                         : names.tbl_content(rule.table_index, rule.value, rule.prio, rule.rule);
+      return rule.is_ovf ? names.ovf_content(rule.desc, rule.value, rule.prio, rule.rule) :
+          names.tbl_content(rule.table_index, rule.value, rule.prio, rule.rule);
     endfunction
 
     function void clear();
@@ -104,7 +104,7 @@ package chn_eng_tb_pkg;
     endfunction
 
     function void add(chn_eng_rule_t rule);
-      rules[identity(rule)] = rule;
+      rules[identity(rule)]   = rule;
       contents[content(rule)] = 1'b1;
       if (!rule.is_ovf) per_table[rule.table_index]++;
       if (rule.spilled) spilled_per_table[rule.table_index]++;
@@ -282,7 +282,8 @@ package chn_eng_tb_pkg;
         OP_OVF_INSERT, OP_OVF_DELETE: begin
           text = {text, $sformatf(" desc %h key %h", rec.cmd.desc, rec.key)};
         end
-        OP_SET_TUPLE: text = {text, $sformatf(" table %0d desc %h", rec.cmd.table_id, rec.cmd.desc)};
+        OP_SET_TUPLE:
+        text = {text, $sformatf(" table %0d desc %h", rec.cmd.table_id, rec.cmd.desc)};
         default: ;
       endcase
       if (rec.cmd.opcode == OP_TABLE_INSERT || rec.cmd.opcode == OP_OVF_INSERT) begin
@@ -292,16 +293,25 @@ package chn_eng_tb_pkg;
     endfunction
 
     function string sts_text(chn_sts_t sts);
-      return $sformatf("%s ovf %0d way %0d slot %0d row %0d table %0d tag %0d", code_name(sts.code),
-                       sts.overflow, sts.way, sts.slot, sts.row, sts.table_id, sts.tag);
+      return $sformatf(
+          "%s ovf %0d way %0d slot %0d row %0d table %0d tag %0d",
+          code_name(
+              sts.code
+          ),
+          sts.overflow,
+          sts.way,
+          sts.slot,
+          sts.row,
+          sts.table_id,
+          sts.tag
+      );
     endfunction
 
     // ---------------------------------------------------------------------------
     // COMMANDS
     // ---------------------------------------------------------------------------
     function chn_eng_cmd_rec issue(logic [3:0] opcode, int unsigned table_index, chn_desc_t d,
-                                   logic [PRIO_W-1:0] prio, logic [RULE_W-1:0] rule,
-                                   chn_key_t key);
+                                   logic [PRIO_W-1:0] prio, logic [RULE_W-1:0] rule, chn_key_t key);
       chn_eng_cmd_rec rec;
       rec = new();
       rec.serial = serial++;
@@ -346,7 +356,7 @@ package chn_eng_tb_pkg;
       test_name = name;
       seed = test_seed;
       void'($urandom(test_seed));
-      in_reset = 1'b1;
+      in_reset  = 1'b1;
       init_done = 1'b0;
       model.clear($urandom);
       pending.clear();
@@ -382,7 +392,7 @@ package chn_eng_tb_pkg;
       repeat (4) @(posedge vif.clk);
       // two synchronizer flops, the row-by-row clear, then a few cycles
       init_left = 2 + rows + 2 + init_extra;
-      in_reset = 1'b0;
+      in_reset  = 1'b0;
     endtask
 
     // ---------------------------------------------------------------------------
@@ -394,7 +404,7 @@ package chn_eng_tb_pkg;
         cycle++;
         drive();
         #2;
-        sample();
+        sample ();
       end
     endtask
 
@@ -406,7 +416,9 @@ package chn_eng_tb_pkg;
 
       // COMMAND FIFO
       if (in_reset) presented = null;
-      if (!in_reset && presented == null && waiting.size() > 0 && $urandom_range(99) >= cmd_gap) begin
+      if (!in_reset && presented == null && waiting.size() > 0 && $urandom_range(
+              99
+          ) >= cmd_gap) begin
         presented = waiting.pop_front();
       end
       vif.csr_eng_cmd_valid = presented != null;
@@ -419,7 +431,7 @@ package chn_eng_tb_pkg;
 
       // STATUS FIFO
       if (stall_run == 0) begin
-        stall_on = $urandom_range(99) < sts_stall;
+        stall_on  = $urandom_range(99) < sts_stall;
         stall_run = $urandom_range(24, 1);
       end
       stall_run--;
@@ -452,7 +464,7 @@ package chn_eng_tb_pkg;
       vif.ovf_eng_valid = model.ovf_valid_bits();
     endfunction
 
-    function void sample();
+    function void sample ();
       bit cmd_accept;
       bit probe_accept;
       bit sts_push;
@@ -475,9 +487,12 @@ package chn_eng_tb_pkg;
       probe_hold = vif.eng_hash_probe_valid && !vif.hash_eng_probe_ready;
       probe_last = vif.eng_hash_probe;
       if (vif.eng_adm_probe_waiting != (vif.eng_hash_probe_valid && !vif.hash_eng_probe_ready)) begin
-        error($sformatf("eng_adm_probe_waiting %0d with probe valid %0d ready %0d",
-                        vif.eng_adm_probe_waiting, vif.eng_hash_probe_valid,
-                        vif.hash_eng_probe_ready));
+        error($sformatf(
+              "eng_adm_probe_waiting %0d with probe valid %0d ready %0d",
+              vif.eng_adm_probe_waiting,
+              vif.eng_hash_probe_valid,
+              vif.hash_eng_probe_ready
+              ));
       end
       if (sts_hold && !(vif.eng_csr_sts_valid && vif.eng_csr_sts == sts_last)) begin
         error("status dropped or changed while the status FIFO was full");
@@ -488,12 +503,11 @@ package chn_eng_tb_pkg;
 
       // HEADERS ENTERING ADMISSION
       if (header_run == 0) begin
-        header_on = $urandom_range(99) < header_load;
+        header_on  = $urandom_range(99) < header_load;
         header_run = $urandom_range(16, 1);
       end
       header_run--;
-      admitted = header_on && init_done
-          && !(bubble_count == '0 && vif.eng_adm_probe_waiting);
+      admitted = header_on && init_done && !(bubble_count == '0 && vif.eng_adm_probe_waiting);
       header_pipe = {header_pipe[HEADER_STAGES-2:0], admitted};
       bubble_count = bubble_count + 1'b1;
 
@@ -576,8 +590,8 @@ package chn_eng_tb_pkg;
           else if (rec.flips == 0) error("table sync write before the generation flip");
         end
         if (wr.valid_en != (NUM_GENS'(1) << !vif.eng_gen)) begin
-          error($sformatf("table sync write with valid_en %b in generation %0d", wr.valid_en,
-                          vif.eng_gen));
+          error($sformatf(
+                "table sync write with valid_en %b in generation %0d", wr.valid_en, vif.eng_gen));
         end
         complaint = model.apply_tbl_write(wr, vif.eng_tbl_sync_bits);
         if (complaint != "") error(complaint);
@@ -593,7 +607,7 @@ package chn_eng_tb_pkg;
       prior = model.slot[slot_number];
       after = prior;
       if (wr.entry_en) begin
-        after.key = wr.entry.key;
+        after.key  = wr.entry.key;
         after.prio = wr.entry.prio;
         after.rule = wr.entry.rule;
       end
@@ -609,20 +623,39 @@ package chn_eng_tb_pkg;
               error($sformatf("%s writes table %0d", describe(rec), table_index));
             end
             if (rec.new_written) begin
-              error($sformatf("%s writes %s after the new rule", describe(rec),
-                              model.where(slot_number)));
+              error($sformatf(
+                    "%s writes %s after the new rule", describe(rec), model.where(slot_number)));
             end
             if (after.valid == '0) begin
               error($sformatf("%s frees %s", describe(rec), model.where(slot_number)));
             end
             if ((after.key & model.mask_of(model.desc[table_index])) != after.key) begin
-              error($sformatf("%s writes a key not masked by the table descriptor at %s",
-                              describe(rec), model.where(slot_number)));
+              error($sformatf(
+                    "%s writes a key not masked by the table descriptor at %s",
+                    describe(
+                        rec
+                    ),
+                    model.where(
+                        slot_number
+                    )
+                    ));
             end
-            if (after.valid != '0 && model.row_of(table_index, wr.way, after.key) != 32'(wr.row)) begin
-              error($sformatf("%s places key %h at %s outside its bucket (row %0d)",
-                              describe(rec), after.key, model.where(slot_number),
-                              model.row_of(table_index, wr.way, after.key)));
+            if (after.valid != '0 && model.row_of(
+                    table_index, wr.way, after.key
+                ) != 32'(wr.row)) begin
+              error($sformatf(
+                    "%s places key %h at %s outside its bucket (row %0d)",
+                    describe(
+                        rec
+                    ),
+                    after.key,
+                    model.where(
+                        slot_number
+                    ),
+                    model.row_of(
+                        table_index, wr.way, after.key
+                    )
+                    ));
             end
             is_new = after.key == rec.key && after.prio == rec.cmd.prio
                 && after.rule == rec.cmd.rule && after.valid[!rec.gen];
@@ -632,19 +665,36 @@ package chn_eng_tb_pkg;
             end else begin
               rec.moves++;
               if (!wr.entry_en || wr.valid_en != 2'b11) begin
-                error($sformatf("%s move to %s writes entry_en %0d valid_en %b", describe(rec),
-                                model.where(slot_number), wr.entry_en, wr.valid_en));
+                error($sformatf(
+                      "%s move to %s writes entry_en %0d valid_en %b",
+                      describe(
+                          rec
+                      ),
+                      model.where(
+                          slot_number
+                      ),
+                      wr.entry_en,
+                      wr.valid_en
+                      ));
               end
               if (model.exact_copies(table_index, after) == 0) begin
-                error($sformatf("%s move writes an entry (key %h valid %b) that is not resident",
-                                describe(rec), after.key, after.valid));
+                error($sformatf(
+                      "%s move writes an entry (key %h valid %b) that is not resident",
+                      describe(
+                          rec
+                      ),
+                      after.key,
+                      after.valid
+                      ));
               end
             end
           end
           OP_TABLE_DELETE: begin
             if (32'(slot_number) != rec.pend_slot) begin
-              error($sformatf("%s writes %s, not the slot of the rule", describe(rec),
-                              model.where(slot_number)));
+              error(
+                  $sformatf(
+                  "%s writes %s, not the slot of the rule", describe(rec), model.where(slot_number)
+                  ));
             end
           end
           default: error($sformatf("table write during %s", describe(rec)));
@@ -655,11 +705,24 @@ package chn_eng_tb_pkg;
       if (complaint != "") error(complaint);
 
       // copy before overwrite
-      if (rec != null && rec.cmd.opcode == OP_TABLE_INSERT && prior.valid != '0
-          && model.tbl_exact(table_index, prior) != model.tbl_exact(table_index, after)
-          && model.exact_copies(table_index, prior) == 0) begin
-        error($sformatf("%s overwrites key %h (valid %b) at %s before it was copied",
-                        describe(rec), prior.key, prior.valid, model.where(slot_number)));
+      if (rec != null && rec.cmd.opcode == OP_TABLE_INSERT && prior.valid != '0 && model.tbl_exact(
+              table_index, prior
+          ) != model.tbl_exact(
+              table_index, after
+          ) && model.exact_copies(
+              table_index, prior
+          ) == 0) begin
+        error($sformatf(
+              "%s overwrites key %h (valid %b) at %s before it was copied",
+              describe(
+                  rec
+              ),
+              prior.key,
+              prior.valid,
+              model.where(
+                  slot_number
+              )
+              ));
       end
     endfunction
 
@@ -670,12 +733,14 @@ package chn_eng_tb_pkg;
       if (wr.sync) begin
         if (rec != null) begin
           rec.ovf_syncs++;
-          if (rec.cmd.opcode != OP_COMMIT) error($sformatf("overflow sync during %s", describe(rec)));
+          if (rec.cmd.opcode != OP_COMMIT)
+            error($sformatf("overflow sync during %s", describe(rec)));
           else if (rec.flips == 0) error("overflow sync write before the generation flip");
         end
         if (wr.valid_en != (NUM_GENS'(1) << !vif.eng_gen)) begin
-          error($sformatf("overflow sync write with valid_en %b in generation %0d", wr.valid_en,
-                          vif.eng_gen));
+          error($sformatf(
+                "overflow sync write with valid_en %b in generation %0d", wr.valid_en, vif.eng_gen
+                ));
         end
         complaint = model.apply_ovf_write(wr);
         if (complaint != "") error(complaint);
@@ -696,14 +761,14 @@ package chn_eng_tb_pkg;
               error($sformatf("%s overwrites live overflow entry %0d", describe(rec), wr.index));
             end
             if (wr.entry_en && (wr.entry.key & model.mask_of(wr.desc)) != wr.entry.key) begin
-              error($sformatf("%s writes an overflow value not masked by its descriptor",
-                              describe(rec)));
+              error($sformatf(
+                    "%s writes an overflow value not masked by its descriptor", describe(rec)));
             end
           end
           OP_TABLE_DELETE, OP_OVF_DELETE: begin
             if (int'(wr.index) != rec.pend_ovf) begin
-              error($sformatf("%s writes overflow entry %0d, not the rule's", describe(rec),
-                              wr.index));
+              error($sformatf(
+                    "%s writes overflow entry %0d, not the rule's", describe(rec), wr.index));
             end
           end
           default: error($sformatf("overflow write during %s", describe(rec)));
@@ -741,8 +806,11 @@ package chn_eng_tb_pkg;
         if (vif.eng_tbl_desc[table_index] != desc_last[table_index]
             && !(rec != null && rec.cmd.opcode == OP_SET_TUPLE
                  && 32'(rec.cmd.table_id) == table_index)) begin
-          error($sformatf("descriptor of table %0d changed to %h outside its set tuple",
-                          table_index, vif.eng_tbl_desc[table_index]));
+          error($sformatf(
+                "descriptor of table %0d changed to %h outside its set tuple",
+                table_index,
+                vif.eng_tbl_desc[table_index]
+                ));
         end
       end
     endfunction
@@ -761,7 +829,8 @@ package chn_eng_tb_pkg;
       end
       rec.accept_cycle = cycle;
       rec.gen = vif.eng_gen;
-      rec.kick_bound = kick_bound;
+      // a value above KICK_BOUND_MAX is stored as KICK_BOUND_MAX
+      rec.kick_bound = (kick_bound > KICK_BOUND_MAX) ? KICK_BOUND_MAX : kick_bound;
       rec.ovf_free = model.ovf_free_map();
       rec.pend_slot = -1;
       rec.pend_ovf = -1;
@@ -812,8 +881,8 @@ package chn_eng_tb_pkg;
       for (int table_index = 0; table_index < num_tables; table_index++) begin
         probe.key[table_index] = request.key & model.mask_of(desc_last[table_index]);
         for (int way = 0; way < NUM_WAYS; way++) begin
-          probe.row[table_index][way] = request.row_mode ? 32'(request.row) % rows
-              : model.row_of(table_index, way, probe.key[table_index]);
+          probe.row[table_index][way] = request.row_mode ? 32'(request.row) % rows :
+              model.row_of(table_index, way, probe.key[table_index]);
         end
       end
       probe.ovf_match = model.ovf_match(request.key, request.desc);
@@ -824,8 +893,13 @@ package chn_eng_tb_pkg;
     function void read_tables(chn_eng_probe_rec probe);
       for (int table_index = 0; table_index < num_tables; table_index++) begin
         probe.rsp[table_index] = model.table_response(
-            table_index, probe.key[table_index], probe.row[table_index][0],
-            probe.row[table_index][1], probe.probe.readback_way, probe.probe.readback_slot);
+            table_index,
+            probe.key[table_index],
+            probe.row[table_index][0],
+            probe.row[table_index][1],
+            probe.probe.readback_way,
+            probe.probe.readback_slot
+        );
       end
     endfunction
 
@@ -835,8 +909,13 @@ package chn_eng_tb_pkg;
     function void full_check(bit gen, chn_eng_rule_set expected, string name);
       int missing;
       if (model.counts[gen].rule_count.num() != expected.size()) begin
-        error($sformatf("%s (valid[%0d]) holds %0d rules, expected %0d", name, gen,
-                        model.counts[gen].rule_count.num(), expected.size()));
+        error($sformatf(
+              "%s (valid[%0d]) holds %0d rules, expected %0d",
+              name,
+              gen,
+              model.counts[gen].rule_count.num(),
+              expected.size()
+              ));
       end
       foreach (expected.contents[content]) begin
         if (!model.counts[gen].rule_count.exists(content)) begin
@@ -851,13 +930,25 @@ package chn_eng_tb_pkg;
       counts = model.counts[gen];
       foreach (counts.crossed[content]) begin
         if (model.counts[gen].rule_count.exists(content) != expected.contents.exists(content)) begin
-          error($sformatf("%s (valid[%0d]) %s rule %s", name, gen,
-                          model.counts[gen].rule_count.exists(content) ? "gained" : "lost", content));
+          error($sformatf(
+                "%s (valid[%0d]) %s rule %s",
+                name,
+                gen,
+                model.counts[gen].rule_count.exists(
+                    content
+                ) ? "gained" : "lost",
+                content
+                ));
         end
       end
       if (model.counts[gen].rule_count.num() != expected.size()) begin
-        error($sformatf("%s (valid[%0d]) holds %0d rules, expected %0d", name, gen,
-                        model.counts[gen].rule_count.num(), expected.size()));
+        error($sformatf(
+              "%s (valid[%0d]) holds %0d rules, expected %0d",
+              name,
+              gen,
+              model.counts[gen].rule_count.num(),
+              expected.size()
+              ));
       end
     endfunction
 
@@ -882,15 +973,25 @@ package chn_eng_tb_pkg;
             continue;
           end
           if (at_status || running.size() == 0 || running[0].cmd.opcode != OP_TABLE_INSERT) begin
-            error($sformatf("key %s held by %0d slots of valid[%0d] %s", identity,
-                            model.counts[gen].key_count[identity], gen, running.size() > 0 ?
-                            {"during ", describe(running[0])} : "with no command running"));
+            error($sformatf(
+                  "key %s held by %0d slots of valid[%0d] %s",
+                  identity,
+                  model.counts[gen].key_count[identity],
+                  gen,
+                  running.size() > 0 ? {"during ", describe(
+                      running[0]
+                  )} : "with no command running"
+                  ));
             continue;
           end
           model.slots_of(key_ref.table_index, key_ref.key, gen, found);
           if (found.size() != 2 || model.slot[found[0]] != model.slot[found[1]]) begin
-            error($sformatf("key %s held by %0d differing slots of valid[%0d] during a move",
-                            identity, model.counts[gen].key_count[identity], gen));
+            error($sformatf(
+                  "key %s held by %0d differing slots of valid[%0d] during a move",
+                  identity,
+                  model.counts[gen].key_count[identity],
+                  gen
+                  ));
           end
         end
       end
@@ -913,15 +1014,22 @@ package chn_eng_tb_pkg;
           merge_crossed(running[0], gen_index);
         end
       end
-      for (int gen_index = 0; gen_index < NUM_GENS; gen_index++) model.counts[gen_index].crossed.delete();
+      for (int gen_index = 0; gen_index < NUM_GENS; gen_index++)
+      model.counts[gen_index].crossed.delete();
     endfunction
 
     function void watchdog(bit sts_push);
       if (running.size() == 0) return;
       if (!(vif.eng_csr_sts_valid && !vif.csr_eng_sts_ready)) running[0].busy_cycles++;
       if (running[0].busy_cycles == watchdog_limit) begin
-        error($sformatf("%s not complete after %0d cycles (state %0d)", describe(running[0]),
-                        watchdog_limit, vif.eng_state));
+        error($sformatf(
+              "%s not complete after %0d cycles (state %0d)",
+              describe(
+                  running[0]
+              ),
+              watchdog_limit,
+              vif.eng_state
+              ));
         aborted = 1'b1;
       end
     endfunction
@@ -959,16 +1067,36 @@ package chn_eng_tb_pkg;
 
     function void expect_code(chn_eng_cmd_rec rec, chn_status_e code, string why);
       if (rec.sts.code != code) begin
-        error($sformatf("%s: status %s, expected %s (%s)", describe(rec), sts_text(rec.sts),
-                        code_name(code), why));
+        error($sformatf(
+              "%s: status %s, expected %s (%s)",
+              describe(
+                  rec
+              ),
+              sts_text(
+                  rec.sts
+              ),
+              code_name(
+                  code
+              ),
+              why
+              ));
       end
     endfunction
 
     function void expect_no_writes(chn_eng_cmd_rec rec);
       if (rec.tbl_writes != 0 || rec.ovf_writes != 0 || rec.tbl_syncs != 0 || rec.ovf_syncs != 0) begin
-        error($sformatf("%s with status %s wrote %0d table, %0d overflow, %0d sync entries",
-                        describe(rec), code_name(rec.sts.code), rec.tbl_writes, rec.ovf_writes,
-                        rec.tbl_syncs + rec.ovf_syncs));
+        error($sformatf(
+              "%s with status %s wrote %0d table, %0d overflow, %0d sync entries",
+              describe(
+                  rec
+              ),
+              code_name(
+                  rec.sts.code
+              ),
+              rec.tbl_writes,
+              rec.ovf_writes,
+              rec.tbl_syncs + rec.ovf_syncs
+              ));
       end
     endfunction
 
@@ -1003,8 +1131,15 @@ package chn_eng_tb_pkg;
       occupancy_check(rec);
       foreach (desc_last[table_index]) begin
         if (table_index < num_tables && vif.eng_tbl_desc[table_index] != model.desc[table_index]) begin
-          error($sformatf("after %s table %0d descriptor is %h, expected %h", describe(rec),
-                          table_index, vif.eng_tbl_desc[table_index], model.desc[table_index]));
+          error($sformatf(
+                "after %s table %0d descriptor is %h, expected %h",
+                describe(
+                    rec
+                ),
+                table_index,
+                vif.eng_tbl_desc[table_index],
+                model.desc[table_index]
+                ));
         end
       end
     endfunction
@@ -1013,9 +1148,15 @@ package chn_eng_tb_pkg;
     function void occupancy_check(chn_eng_cmd_rec rec);
       for (int table_index = 0; table_index < num_tables; table_index++) begin
         if (32'(vif.eng_csr_occupancy[table_index]) != model.occupied[table_index]) begin
-          error($sformatf("after %s table %0d occupancy is %0d, the tables hold %0d", describe(rec),
-                          table_index, vif.eng_csr_occupancy[table_index],
-                          model.occupied[table_index]));
+          error($sformatf(
+                "after %s table %0d occupancy is %0d, the tables hold %0d",
+                describe(
+                    rec
+                ),
+                table_index,
+                vif.eng_csr_occupancy[table_index],
+                model.occupied[table_index]
+                ));
         end
       end
     endfunction
@@ -1024,18 +1165,36 @@ package chn_eng_tb_pkg;
     function void shadow_check(chn_eng_cmd_rec rec);
       bit shadow;
       chn_eng_name_set crossed;
-      shadow = !rec.gen;
+      shadow  = !rec.gen;
       crossed = rec.crossed[shadow];
       foreach (crossed.names[content]) begin
-        if (model.counts[shadow].rule_count.exists(content) != pending.contents.exists(content)) begin
-          error($sformatf("after %s the shadow (valid[%0d]) %s rule %s", describe(rec), shadow,
-                          model.counts[shadow].rule_count.exists(content) ? "holds stray" : "lacks",
-                          content));
+        if (model.counts[shadow].rule_count.exists(
+                content
+            ) != pending.contents.exists(
+                content
+            )) begin
+          error($sformatf(
+                "after %s the shadow (valid[%0d]) %s rule %s",
+                describe(
+                    rec
+                ),
+                shadow,
+                model.counts[shadow].rule_count.exists(
+                    content
+                ) ? "holds stray" : "lacks",
+                content
+                ));
         end
       end
       if (model.counts[shadow].rule_count.num() != pending.size()) begin
-        error($sformatf("after %s the shadow holds %0d rules, the pending list %0d", describe(rec),
-                        model.counts[shadow].rule_count.num(), pending.size()));
+        error($sformatf(
+              "after %s the shadow holds %0d rules, the pending list %0d",
+              describe(
+                  rec
+              ),
+              model.counts[shadow].rule_count.num(),
+              pending.size()
+              ));
       end
     endfunction
 
@@ -1068,20 +1227,35 @@ package chn_eng_tb_pkg;
         return;
       end
       if (!(rec.sts.table_id == '0 || (table_cmd && rec.sts.table_id == rec.cmd.table_id))) begin
-        error($sformatf("%s: status %s names table %0d", describe(rec), sts_text(rec.sts),
-                        rec.sts.table_id));
+        error($sformatf(
+              "%s: status %s names table %0d", describe(rec), sts_text(rec.sts), rec.sts.table_id));
       end
       index = rec.sts.row;
       entry = model.ovf[index];
       if (entry.desc != rule.desc || entry.value != rule.value || entry.prio != rule.prio
           || entry.rule != rule.rule) begin
-        error($sformatf("%s: overflow entry %0d holds desc %h value %h prio %0d rule %0d",
-                        describe(rec), index, entry.desc, entry.value, entry.prio, entry.rule));
+        error($sformatf(
+              "%s: overflow entry %0d holds desc %h value %h prio %0d rule %0d",
+              describe(
+                  rec
+              ),
+              index,
+              entry.desc,
+              entry.value,
+              entry.prio,
+              entry.rule
+              ));
       end
       foreach (rec.ovf_index[write]) begin
         if (rec.ovf_index[write] != int'(index)) begin
-          error($sformatf("%s wrote overflow entry %0d, reported %0d", describe(rec),
-                          rec.ovf_index[write], index));
+          error($sformatf(
+                "%s wrote overflow entry %0d, reported %0d",
+                describe(
+                    rec
+                ),
+                rec.ovf_index[write],
+                index
+                ));
         end
       end
     endfunction
@@ -1103,8 +1277,8 @@ package chn_eng_tb_pkg;
         expect_location_zero(rec);
         return;
       end
-      duplicate = pending.has(model.tbl_identity(table_index, rec.key))
-          || pending.has(model.ovf_identity(rec.desc, rec.key));
+      duplicate = pending.has(model.tbl_identity(table_index, rec.key)) ||
+          pending.has(model.ovf_identity(rec.desc, rec.key));
       if (duplicate) begin
         expect_code(rec, STS_DUPLICATE, "the pending list holds the masked key");
         expect_no_writes(rec);
@@ -1119,32 +1293,58 @@ package chn_eng_tb_pkg;
       case (rec.sts.code)
         STS_OK: begin
           if (!ok_allowed) begin
-            error($sformatf("%s: OK although %s", describe(rec), rec.path_length < 0 ?
-                            "no cuckoo path exists" : $sformatf(
-                            "the shortest path needs %0d moves, bound %0d", rec.path_length,
-                            rec.kick_bound)));
+            error($sformatf(
+                  "%s: OK although %s",
+                  describe(
+                      rec
+                  ),
+                  rec.path_length < 0 ? "no cuckoo path exists" : $sformatf(
+                      "the shortest path needs %0d moves, bound %0d",
+                      rec.path_length,
+                      rec.kick_bound
+                  )
+                  ));
           end
           if (rec.sts.overflow || rec.sts.table_id != rec.cmd.table_id || 32'(rec.sts.row) >= rows) begin
-            error($sformatf("%s: status %s is no slot of the table", describe(rec),
-                            sts_text(rec.sts)));
+            error($sformatf(
+                  "%s: status %s is no slot of the table", describe(rec), sts_text(rec.sts)));
           end else begin
             slot_number = model.index(table_index, rec.sts.way, rec.sts.row, rec.sts.slot);
             entry = model.slot[slot_number];
             if (entry.key != rec.key || entry.prio != rec.cmd.prio || entry.rule != rec.cmd.rule
                 || !entry.valid[!rec.gen]) begin
-              error($sformatf("%s: reported %s holds key %h prio %0d rule %0d valid %b",
-                              describe(rec), model.where(slot_number), entry.key, entry.prio,
-                              entry.rule, entry.valid));
+              error($sformatf(
+                    "%s: reported %s holds key %h prio %0d rule %0d valid %b",
+                    describe(
+                        rec
+                    ),
+                    model.where(
+                        slot_number
+                    ),
+                    entry.key,
+                    entry.prio,
+                    entry.rule,
+                    entry.valid
+                    ));
             end
             if (!rec.new_written || rec.new_slot != int'(slot_number)) begin
-              error($sformatf("%s: new rule written last to %s, reported %s", describe(rec),
-                              rec.new_slot < 0 ? "nowhere" : model.where(rec.new_slot),
-                              model.where(slot_number)));
+              error($sformatf(
+                    "%s: new rule written last to %s, reported %s",
+                    describe(
+                        rec
+                    ),
+                    rec.new_slot < 0 ? "nowhere" : model.where(
+                        rec.new_slot
+                    ),
+                    model.where(
+                        slot_number
+                    )
+                    ));
             end
           end
           if (rec.moves > int'(rec.kick_bound)) begin
-            error($sformatf("%s: %0d moves with bound %0d", describe(rec), rec.moves,
-                            rec.kick_bound));
+            error($sformatf("%s: %0d moves with bound %0d", describe(rec), rec.moves, rec.kick_bound
+                  ));
           end
           if (rec.ovf_writes != 0 || rec.tbl_syncs != 0 || rec.ovf_syncs != 0) begin
             error($sformatf("%s: OK with overflow or sync writes", describe(rec)));
@@ -1155,29 +1355,50 @@ package chn_eng_tb_pkg;
         end
         STS_SPILLED, STS_FULL: begin
           if (rec.sts.code != fail_code) begin
-            expect_code(rec, fail_code, rec.ovf_free != '0 ? "an overflow entry is free"
-                        : "no overflow entry is free");
+            expect_code(
+                rec, fail_code,
+                rec.ovf_free != '0 ? "an overflow entry is free" : "no overflow entry is free");
           end
           if (ok_required) begin
-            error($sformatf("%s: %s although a bucket has a free slot", describe(rec),
-                            code_name(rec.sts.code)));
+            error($sformatf(
+                  "%s: %s although a bucket has a free slot", describe(rec), code_name(rec.sts.code)
+                  ));
           end
           if (ok_allowed) missed_paths++;
           if (rec.tbl_writes != 0 || rec.tbl_syncs != 0 || rec.ovf_syncs != 0) begin
-            error($sformatf("%s: %s after %0d table writes", describe(rec),
-                            code_name(rec.sts.code), rec.tbl_writes + rec.tbl_syncs));
+            error($sformatf(
+                  "%s: %s after %0d table writes",
+                  describe(
+                      rec
+                  ),
+                  code_name(
+                      rec.sts.code
+                  ),
+                  rec.tbl_writes + rec.tbl_syncs
+                  ));
           end
           if (rec.sts.code == STS_SPILLED) begin
-            rule.is_ovf = 1'b1;
+            rule.is_ovf  = 1'b1;
             rule.spilled = 1'b1;
             check_ovf_location(rec, rule, 1'b1);
             if (!rec.ovf_free[rec.sts.row]) begin
-              error($sformatf("%s: spilled into overflow entry %0d, which was not free",
-                              describe(rec), rec.sts.row));
+              error($sformatf(
+                    "%s: spilled into overflow entry %0d, which was not free",
+                    describe(
+                        rec
+                    ),
+                    rec.sts.row
+                    ));
             end
             if (model.ovf[rec.sts.row].valid != (NUM_GENS'(1) << !rec.gen)) begin
-              error($sformatf("%s: spilled entry %0d valid %b", describe(rec), rec.sts.row,
-                              model.ovf[rec.sts.row].valid));
+              error($sformatf(
+                    "%s: spilled entry %0d valid %b",
+                    describe(
+                        rec
+                    ),
+                    rec.sts.row,
+                    model.ovf[rec.sts.row].valid
+                    ));
             end
             pending.add(rule);
           end else begin
@@ -1186,8 +1407,18 @@ package chn_eng_tb_pkg;
           end
         end
         default: begin
-          error($sformatf("%s: status %s, expected OK, %s", describe(rec), sts_text(rec.sts),
-                          code_name(fail_code)));
+          error($sformatf(
+                "%s: status %s, expected OK, %s",
+                describe(
+                    rec
+                ),
+                sts_text(
+                    rec.sts
+                ),
+                code_name(
+                    fail_code
+                )
+                ));
         end
       endcase
     endfunction
@@ -1208,26 +1439,48 @@ package chn_eng_tb_pkg;
         return;
       end
       table_id = model.tbl_identity(table_index, rec.key);
-      ovf_id = model.ovf_identity(rec.desc, rec.key);
-      if (pending.has(table_id) != (rec.pend_slot >= 0)
-          || pending.has(ovf_id) != (rec.pend_ovf >= 0)) begin
-        error($sformatf("%s: the tables and the pending list disagree about the key",
-                        describe(rec)));
+      ovf_id   = model.ovf_identity(rec.desc, rec.key);
+      if (pending.has(
+              table_id
+          ) != (rec.pend_slot >= 0) || pending.has(
+              ovf_id
+          ) != (rec.pend_ovf >= 0)) begin
+        error($sformatf("%s: the tables and the pending list disagree about the key", describe(rec)
+              ));
         return;
       end
       if (pending.has(table_id)) begin
         expect_code(rec, STS_OK, "the table holds the key");
-        if (rec.sts.overflow || rec.sts.table_id != rec.cmd.table_id
-            || model.index(table_index, rec.sts.way, rec.sts.row, rec.sts.slot) != rec.pend_slot) begin
-          error($sformatf("%s: status %s, the rule sat at %s", describe(rec), sts_text(rec.sts),
-                          model.where(rec.pend_slot)));
+        if (rec.sts.overflow || rec.sts.table_id != rec.cmd.table_id || model.index(
+                table_index, rec.sts.way, rec.sts.row, rec.sts.slot
+            ) != rec.pend_slot) begin
+          error($sformatf(
+                "%s: status %s, the rule sat at %s",
+                describe(
+                    rec
+                ),
+                sts_text(
+                    rec.sts
+                ),
+                model.where(
+                    rec.pend_slot
+                )
+                ));
         end
         entry = rec.pend_entry;
         entry.valid[!rec.gen] = 1'b0;
         if (model.slot[rec.pend_slot] != entry) begin
-          error($sformatf("%s: %s holds key %h valid %b after the delete", describe(rec),
-                          model.where(rec.pend_slot), model.slot[rec.pend_slot].key,
-                          model.slot[rec.pend_slot].valid));
+          error($sformatf(
+                "%s: %s holds key %h valid %b after the delete",
+                describe(
+                    rec
+                ),
+                model.where(
+                    rec.pend_slot
+                ),
+                model.slot[rec.pend_slot].key,
+                model.slot[rec.pend_slot].valid
+                ));
         end
         if (rec.ovf_writes != 0) error($sformatf("%s wrote the overflow", describe(rec)));
         pending.remove(table_id);
@@ -1238,14 +1491,28 @@ package chn_eng_tb_pkg;
         rule.rule = rec.pend_ovf_entry.rule;
         check_ovf_location(rec, rule, 1'b1);
         if (32'(rec.sts.row) != rec.pend_ovf) begin
-          error($sformatf("%s: status %s, the rule sat in overflow entry %0d", describe(rec),
-                          sts_text(rec.sts), rec.pend_ovf));
+          error($sformatf(
+                "%s: status %s, the rule sat in overflow entry %0d",
+                describe(
+                    rec
+                ),
+                sts_text(
+                    rec.sts
+                ),
+                rec.pend_ovf
+                ));
         end
         ovf_entry = rec.pend_ovf_entry;
         ovf_entry.valid[!rec.gen] = 1'b0;
         if (model.ovf[rec.pend_ovf] != ovf_entry) begin
-          error($sformatf("%s: overflow entry %0d valid %b after the delete", describe(rec),
-                          rec.pend_ovf, model.ovf[rec.pend_ovf].valid));
+          error($sformatf(
+                "%s: overflow entry %0d valid %b after the delete",
+                describe(
+                    rec
+                ),
+                rec.pend_ovf,
+                model.ovf[rec.pend_ovf].valid
+                ));
         end
         if (rec.tbl_writes != 0) error($sformatf("%s wrote a table", describe(rec)));
         pending.remove(ovf_id);
@@ -1282,8 +1549,14 @@ package chn_eng_tb_pkg;
             error($sformatf("%s: overflow entry %0d was not free", describe(rec), rec.sts.row));
           end
           if (model.ovf[rec.sts.row].valid != (NUM_GENS'(1) << !rec.gen)) begin
-            error($sformatf("%s: overflow entry %0d valid %b", describe(rec), rec.sts.row,
-                            model.ovf[rec.sts.row].valid));
+            error($sformatf(
+                  "%s: overflow entry %0d valid %b",
+                  describe(
+                      rec
+                  ),
+                  rec.sts.row,
+                  model.ovf[rec.sts.row].valid
+                  ));
           end
         end
         if (rec.tbl_writes != 0) error($sformatf("%s wrote a table", describe(rec)));
@@ -1319,14 +1592,28 @@ package chn_eng_tb_pkg;
       rule.rule = rec.pend_ovf_entry.rule;
       check_ovf_location(rec, rule, 1'b0);
       if (32'(rec.sts.row) != rec.pend_ovf) begin
-        error($sformatf("%s: status %s, the rule sat in entry %0d", describe(rec),
-                        sts_text(rec.sts), rec.pend_ovf));
+        error($sformatf(
+              "%s: status %s, the rule sat in entry %0d",
+              describe(
+                  rec
+              ),
+              sts_text(
+                  rec.sts
+              ),
+              rec.pend_ovf
+              ));
       end
       entry = rec.pend_ovf_entry;
       entry.valid[!rec.gen] = 1'b0;
       if (model.ovf[rec.pend_ovf] != entry) begin
-        error($sformatf("%s: overflow entry %0d valid %b after the delete", describe(rec),
-                        rec.pend_ovf, model.ovf[rec.pend_ovf].valid));
+        error($sformatf(
+              "%s: overflow entry %0d valid %b after the delete",
+              describe(
+                  rec
+              ),
+              rec.pend_ovf,
+              model.ovf[rec.pend_ovf].valid
+              ));
       end
       if (rec.tbl_writes != 0) error($sformatf("%s wrote a table", describe(rec)));
       pending.remove(ovf_id);
@@ -1339,8 +1626,8 @@ package chn_eng_tb_pkg;
       expect_no_writes(rec);
       expect_location_zero(rec);
       if (table_index >= num_tables || !chn_desc_legal(rec.cmd.desc)) begin
-        expect_code(rec, STS_INVALID, table_index >= num_tables ? "table out of range"
-                    : "illegal descriptor");
+        expect_code(rec, STS_INVALID,
+                    table_index >= num_tables ? "table out of range" : "illegal descriptor");
         return;
       end
       holds_rules = pending.per_table[table_index] != 0 || committed.per_table[table_index] != 0;
@@ -1368,25 +1655,45 @@ package chn_eng_tb_pkg;
         error($sformatf("%s flipped the generation %0d times", describe(rec), rec.flips));
       end
       if (rec.tbl_writes != 0 || rec.ovf_writes != 0) begin
-        error($sformatf("%s made %0d entry writes", describe(rec), rec.tbl_writes + rec.ovf_writes));
+        error($sformatf("%s made %0d entry writes", describe(rec), rec.tbl_writes + rec.ovf_writes
+              ));
       end
       if (retired_until >= cycle) begin
-        error($sformatf("%s complete %0d cycles after the flip", describe(rec),
-                        cycle - (retired_until - RETIRE_CYCLES)));
+        error($sformatf(
+              "%s complete %0d cycles after the flip",
+              describe(
+                  rec
+              ),
+              cycle - (retired_until - RETIRE_CYCLES)
+              ));
       end
       foreach (model.slot[slot_number]) begin
         if (model.slot[slot_number].valid[0] != model.slot[slot_number].valid[1]) begin
           unequal++;
           if (unequal <= 3) begin
-            error($sformatf("after %s %s has valid %b", describe(rec), model.where(slot_number),
-                            model.slot[slot_number].valid));
+            error($sformatf(
+                  "after %s %s has valid %b",
+                  describe(
+                      rec
+                  ),
+                  model.where(
+                      slot_number
+                  ),
+                  model.slot[slot_number].valid
+                  ));
           end
         end
       end
       foreach (model.ovf[entry_index]) begin
         if (model.ovf[entry_index].valid[0] != model.ovf[entry_index].valid[1]) begin
-          error($sformatf("after %s overflow entry %0d has valid %b", describe(rec), entry_index,
-                          model.ovf[entry_index].valid));
+          error($sformatf(
+                "after %s overflow entry %0d has valid %b",
+                describe(
+                    rec
+                ),
+                entry_index,
+                model.ovf[entry_index].valid
+                ));
         end
       end
       full_check(vif.eng_gen, committed, "active generation after commit");
@@ -1395,8 +1702,11 @@ package chn_eng_tb_pkg;
 
     // final checks of a test
     function void final_check();
-      if (busy()) error($sformatf("%0d commands never completed", waiting.size() + running.size()
-                                  + (presented != null ? 1 : 0)));
+      if (busy())
+        error($sformatf(
+              "%0d commands never completed",
+              waiting.size() + running.size() + (presented != null ? 1 : 0)
+              ));
       full_check(vif.eng_gen, committed, "active generation at the end");
       full_check(!vif.eng_gen, pending, "shadow at the end");
     endfunction
@@ -1407,8 +1717,15 @@ package chn_eng_tb_pkg;
       foreach (code_count[key]) text = {text, $sformatf(" %s=%0d", key, code_count[key])};
       text = {text, " moves:"};
       foreach (moves_count[moves]) text = {text, $sformatf(" %0d:%0d", moves, moves_count[moves])};
-      text = {text, $sformatf(" missed_paths=%0d probes=%0d syncs=%0d max_cycles:", missed_paths,
-                              probe_count, sync_count)};
+      text = {
+        text,
+        $sformatf(
+            " missed_paths=%0d probes=%0d syncs=%0d max_cycles:",
+            missed_paths,
+            probe_count,
+            sync_count
+        )
+      };
       foreach (max_busy[key]) text = {text, $sformatf(" %s=%0d", key, max_busy[key])};
       return text;
     endfunction

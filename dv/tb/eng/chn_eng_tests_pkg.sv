@@ -607,6 +607,47 @@ package chn_eng_tests_pkg;
       expect_status(commit(), STS_OK, "commit");
     endtask
 
+    function string probe_text(int unsigned bound, int probes, int reference);
+      return $sformatf(
+          "a spill at bound %0d took %0d probes, at bound %0d %0d",
+          bound,
+          probes,
+          KICK_BOUND_MAX,
+          reference
+      );
+    endfunction
+
+    // A bound above KICK_BOUND_MAX acts as KICK_BOUND_MAX. Every key of the table maps to one
+    // full bucket pair, so no path exists and each walk runs until its bound. A spill then takes
+    // as many probes at any larger bound as at KICK_BOUND_MAX, and more than one bound below it.
+    task test_kick_bound_clamp();
+      int unsigned bounds[5] = '{KICK_BOUND_MAX - 1, KICK_BOUND_MAX, KICK_BOUND_MAX + 1, 200, 255};
+      int probes[5];
+      chn_eng_cmd_rec recs[$];
+      chn_eng_cmd_rec rec;
+      chn_key_t keys[$];
+      env.model.set_hot_rows(0, 1);
+      expect_status(set_tuple(0, narrow_desc()), STS_OK, "set tuple");
+      fill_hot(0, SLOTS_PER_ROW, recs, keys);
+      foreach (bounds[index]) begin
+        env.kick_bound = bounds[index];
+        rec = insert(0, random_key());
+        expect_status(rec, STS_SPILLED, $sformatf("no path at bound %0d", bounds[index]));
+        probes[index] = rec.probes;
+      end
+      env.kick_bound = KICK_BOUND_MAX;
+      $display(
+          "eng_tb: probes of a spill without a path at bounds %0d/%0d/%0d/%0d/%0d: %0d/%0d/%0d/%0d/%0d",
+          bounds[0], bounds[1], bounds[2], bounds[3], bounds[4], probes[0], probes[1], probes[2],
+          probes[3], probes[4]);
+      if (probes[0] >= probes[1]) env.error(probe_text(bounds[0], probes[0], probes[1]));
+      for (int index = 2; index < 5; index++) begin
+        if (probes[index] != probes[1])
+          env.error(probe_text(bounds[index], probes[index], probes[1]));
+      end
+      expect_status(commit(), STS_OK, "commit");
+    endtask
+
     task test_spill_full();
       chn_eng_cmd_rec recs[$];
       chn_eng_cmd_rec rec;
@@ -840,24 +881,25 @@ package chn_eng_tests_pkg;
       init_extra = (name == "init") ? 200 : 0;
       env.reset(name, test_seed, init_extra);
       case (name)
-        "insert":          test_insert();
-        "duplicate":       test_duplicate();
-        "delete":          test_delete();
-        "covered":         test_covered();
-        "overflow":        test_overflow();
-        "set_tuple":       test_set_tuple();
-        "commit":          test_commit();
-        "reinsert":        test_reinsert();
-        "kick":            test_kick();
-        "kick_bound":      test_kick_bound();
-        "spill_full":      test_spill_full();
-        "spilled_tuple":   test_spilled_tuple();
-        "pending_delete":  test_pending_delete();
-        "reset_occupancy": test_reset_occupancy();
-        "init":            test_init();
-        "traffic":         test_traffic();
-        "random":          test_random();
-        default:           env.error($sformatf("unknown test %s", name));
+        "insert":           test_insert();
+        "duplicate":        test_duplicate();
+        "delete":           test_delete();
+        "covered":          test_covered();
+        "overflow":         test_overflow();
+        "set_tuple":        test_set_tuple();
+        "commit":           test_commit();
+        "reinsert":         test_reinsert();
+        "kick":             test_kick();
+        "kick_bound":       test_kick_bound();
+        "kick_bound_clamp": test_kick_bound_clamp();
+        "spill_full":       test_spill_full();
+        "spilled_tuple":    test_spilled_tuple();
+        "pending_delete":   test_pending_delete();
+        "reset_occupancy":  test_reset_occupancy();
+        "init":             test_init();
+        "traffic":          test_traffic();
+        "random":           test_random();
+        default:            env.error($sformatf("unknown test %s", name));
       endcase
       env.wait_idle();
       env.wait_cycles(40);
@@ -884,6 +926,7 @@ package chn_eng_tests_pkg;
           "reinsert",
           "kick",
           "kick_bound",
+          "kick_bound_clamp",
           "spill_full",
           "spilled_tuple",
           "pending_delete",

@@ -10,6 +10,7 @@ class chn_tb_scoreboard;
   int unsigned last_epoch = 0;
   int unsigned generation_count[2] = '{0, 0};
   int unsigned open_ranges = 0;
+  bit last_generation = 1'b0;  // generation of the last checked result, 0 after reset
   longint last_taken_cycle = -1;
 
   // LATENCY
@@ -20,8 +21,8 @@ class chn_tb_scoreboard;
   int unsigned over_spec_bound = 0;
   int unsigned fixed_latency_seen = 0;
 
-  function new(virtual chn_tb_if vif, chn_tb_ref_model model, mailbox #(chn_tb_header) accepted_box,
-               mailbox #(chn_tb_result_item) result_box);
+  function new(virtual chn_tb_if vif, chn_tb_ref_model model, mailbox#(chn_tb_header) accepted_box,
+               mailbox#(chn_tb_result_item) result_box);
     this.vif = vif;
     this.model = model;
     this.accepted_box = accepted_box;
@@ -34,8 +35,11 @@ class chn_tb_scoreboard;
     forever begin
       result_box.get(item);
       if (accepted_box.try_get(header) == 0) begin
-        chn_tb_report::error($sformatf("result %016h taken in cycle %0d with no header outstanding",
-                                       item.data, item.taken_cycle));
+        chn_tb_report::error($sformatf(
+                             "result %016h taken in cycle %0d with no header outstanding",
+                             item.data,
+                             item.taken_cycle
+                             ));
         continue;
       end
       check_latency(header, item);
@@ -51,9 +55,13 @@ class chn_tb_scoreboard;
     int unsigned latency;
     latency = int'(item.first_valid_cycle - header.accept_cycle);
     if (item.first_valid_cycle < header.accept_cycle + 64'(PIPELINE_DEPTH)) begin
-      chn_tb_report::error($sformatf("header %0d (%s) accepted in cycle %0d: result valid after %0d cycles, before the pipeline depth",
-                                     header.serial, header.kind, header.accept_cycle,
-                                     longint'(item.first_valid_cycle) - longint'(header.accept_cycle)));
+      chn_tb_report::error($sformatf(
+                           "header %0d (%s) accepted in cycle %0d: result valid after %0d cycles, before the pipeline depth",
+                           header.serial,
+                           header.kind,
+                           header.accept_cycle,
+                           longint'(item.first_valid_cycle) - longint'(header.accept_cycle)
+                           ));
       return;
     end
     if (latency > max_latency) begin
@@ -63,10 +71,16 @@ class chn_tb_scoreboard;
     // Result queue empty when the result arrives
     if (last_taken_cycle < longint'(header.accept_cycle + 64'(PIPELINE_DEPTH))) begin
       fixed_checked++;
+      vif.empty_queue_count++;
       if (latency != PIPELINE_DEPTH) begin
-        chn_tb_report::error($sformatf("header %0d (%s) accepted in cycle %0d: latency %0d with the result queue empty, expected %0d",
-                                       header.serial, header.kind, header.accept_cycle, latency,
-                                       PIPELINE_DEPTH));
+        chn_tb_report::error($sformatf(
+                             "header %0d (%s) accepted in cycle %0d: latency %0d with the result queue empty, expected %0d",
+                             header.serial,
+                             header.kind,
+                             header.accept_cycle,
+                             latency,
+                             PIPELINE_DEPTH
+                             ));
       end else begin
         fixed_latency_seen = latency;
       end
@@ -75,6 +89,7 @@ class chn_tb_scoreboard;
     // Sink ready throughout the header's life
     if (item.last_stall_cycle < longint'(header.accept_cycle)) begin
       ready_checked++;
+      vif.sink_ready_count++;
       if (latency > max_ready_latency) begin
         max_ready_latency = latency;
       end
@@ -82,9 +97,14 @@ class chn_tb_scoreboard;
         over_spec_bound++;
       end
       if (latency > LATENCY_REQUIREMENT) begin
-        chn_tb_report::error($sformatf("header %0d (%s) accepted in cycle %0d: latency %0d with the sink ready, limit %0d",
-                                       header.serial, header.kind, header.accept_cycle, latency,
-                                       LATENCY_REQUIREMENT));
+        chn_tb_report::error($sformatf(
+                             "header %0d (%s) accepted in cycle %0d: latency %0d with the sink ready, limit %0d",
+                             header.serial,
+                             header.kind,
+                             header.accept_cycle,
+                             latency,
+                             LATENCY_REQUIREMENT
+                             ));
       end
     end
     last_taken_cycle = longint'(item.taken_cycle);
@@ -118,16 +138,33 @@ class chn_tb_scoreboard;
         options = $sformatf("\n    no epoch from %0d to %0d has generation %0d", low, high,
                             seen.generation);
       end
-      chn_tb_report::error($sformatf("header %0d (%s) accepted in cycle %0d, epochs %0d..%0d, class %0d, key %077h\n    seen:     %s%s",
-                                     header.serial, header.kind, header.accept_cycle,
-                                     header.epoch_low, header.epoch_high, header.exc_class,
-                                     header.key, result_text(seen), options));
+      chn_tb_report::error($sformatf(
+                           "header %0d (%s) accepted in cycle %0d, epochs %0d..%0d, class %0d, key %077h\n    seen:     %s%s",
+                           header.serial,
+                           header.kind,
+                           header.accept_cycle,
+                           header.epoch_low,
+                           header.epoch_high,
+                           header.exc_class,
+                           header.key,
+                           result_text(
+                               seen
+                           ),
+                           options
+                           ));
       return;
     end
     last_epoch = matched;
     if (header.hand_rule >= 0 && (seen.hit ? int'(seen.rule_index) : 0) != header.hand_rule) begin
-      chn_tb_report::error($sformatf("header %0d (%s): rule %0d by hand, seen %s", header.serial,
-                                     header.kind, header.hand_rule, result_text(seen)));
+      chn_tb_report::error($sformatf(
+                           "header %0d (%s): rule %0d by hand, seen %s",
+                           header.serial,
+                           header.kind,
+                           header.hand_rule,
+                           result_text(
+                               seen
+                           )
+                           ));
     end
     if (seen.hit) begin
       hits++;
@@ -136,6 +173,10 @@ class chn_tb_scoreboard;
       exceptions++;
     end
     generation_count[seen.generation]++;
+    if (seen.generation != last_generation) begin
+      vif.generation_switch_count++;
+    end
+    last_generation = seen.generation;
     if (header.epoch_high != header.epoch_low) begin
       open_ranges++;
     end

@@ -412,7 +412,7 @@ class chn_tb_test;
     env.quiesce();
     require(env.scoreboard.fixed_checked != 0, "latency: no header met an empty result queue");
     require(env.scoreboard.ready_checked != 0, "latency: no header had the sink ready throughout");
-    $display("latency: fixed %0d cycles (%0d headers), max with the sink ready %0d cycles (%0d headers), overall max %0d (make test)",
+    $display("latency: fixed %0d cycles (%0d headers), max with the sink ready %0d cycles (%0d headers), overall max %0d (figure)",
              env.scoreboard.fixed_latency_seen, env.scoreboard.fixed_checked,
              env.scoreboard.max_ready_latency, env.scoreboard.ready_checked,
              env.scoreboard.max_latency);
@@ -437,7 +437,7 @@ class chn_tb_test;
     end
     env.drain();
     cycles = env.source.last_accept_cycle - env.source.first_accept_cycle + 1;
-    $display("throughput: %0d headers in %0d cycles (make test)", env.source.accepted, cycles);
+    $display("throughput: %0d headers in %0d cycles (figure)", env.source.accepted, cycles);
     if (longint'(env.source.accepted) * 600 < cycles * 595) begin
       chn_tb_report::error($sformatf("throughput %0d/%0d is below 595/600", env.source.accepted,
                                      cycles));

@@ -104,6 +104,7 @@ class chn_tb_elephant_test extends chn_tb_update_test;
         moves++;
         if (32'(write.table_id) == elephant_table && content == elephant_content) begin
           elephant_moves++;
+          env.vif.elephant_move_count++;
         end
       end
     end
@@ -376,7 +377,7 @@ class chn_tb_elephant_test extends chn_tb_update_test;
       set_kick_bound(KICK_BOUND_RESET);
     end
     $display(
-        "elephant_kicks: K inserted %0d times into its full buckets before its path moved the elephant's rule, %0d moved rules put back, %0d buckets refilled (make test)",
+        "elephant_kicks: K inserted %0d times into its full buckets before its path moved the elephant's rule, %0d moved rules put back, %0d buckets refilled (figure)",
         kick_attempts, kick_restores, kick_refills);
   endtask
 
@@ -384,7 +385,7 @@ class chn_tb_elephant_test extends chn_tb_update_test;
   function void check_collisions();
     longint unsigned collisions;
     collisions = chn_tb_top.u_dut.u_write_forward.u_checker.lookup_collisions;
-    $display("elephant_kicks: %0d lookup reads met an engine write of the same row (make test)",
+    $display("elephant_kicks: %0d lookup reads met an engine write of the same row (figure)",
              collisions);
     check(row_writes + sync_row_writes != 0, "no engine write met a row the elephant reads");
     check(collisions != 0, "no lookup read met an engine write of the same row");
@@ -503,15 +504,15 @@ class chn_tb_elephant_test extends chn_tb_update_test;
     headers = env.source.accepted - accepted_start;
 
     $display(
-        "elephant_kicks: %0d elephant headers (%0d with the sink ready), %0d hit the elephant's rule, %0d mismatches (make test)",
+        "elephant_kicks: %0d elephant headers (%0d with the sink ready), %0d hit the elephant's rule, %0d mismatches (figure)",
         headers, accepted_ready, tally("elephant", int'(elephant_index)), headers - tally_total(
         "elephant"));
     $display(
-        "elephant_kicks: %0d rounds, %0d inserts (%0d rules put back), %0d deletes, %0d commits, %0d statuses in the elephant's bucket, %0d inserts with a first victim (make test)",
+        "elephant_kicks: %0d rounds, %0d inserts (%0d rules put back), %0d deletes, %0d commits, %0d statuses in the elephant's bucket, %0d inserts with a first victim (figure)",
         rounds, inserts, reinserts, deletes, commits, bucket_statuses,
         slots.first_victims - first_victims_start);
     $display(
-        "elephant_kicks: %0d entry writes, %0d cuckoo moves, %0d of the elephant's rule, %0d writes and %0d sync writes to its rows while it ran (make test)",
+        "elephant_kicks: %0d entry writes, %0d cuckoo moves, %0d of the elephant's rule, %0d writes and %0d sync writes to its rows while it ran (figure)",
         entry_writes, moves, elephant_moves, row_writes, sync_row_writes);
     check(headers != 0 && tally("elephant", int'(elephant_index)) == headers, $sformatf(
           "%0d of %0d elephant headers hit the elephant's rule",

@@ -102,9 +102,9 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
     end else begin
       mutation_campaign();
     end
-    $display("%s: %0d headers in %0d cycles, %0d results checked (%0d against the linear model) (make test)",
-             name, env.source.accepted, env.vif.cycle - start_cycle, fast.checked,
-             fast.cross_checks);
+    $display(
+        "%s: %0d headers in %0d cycles, %0d results checked (%0d against the linear model) (figure)",
+        name, env.source.accepted, env.vif.cycle - start_cycle, fast.checked, fast.cross_checks);
     env.finish();
   endtask
 
@@ -140,8 +140,11 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
       open_actions++;
       other = (header.exc_action == action_writes[index].previous) ? action_writes[index].written :
           action_writes[index].previous;
-      if (seen.action != action_of(header.exc_action, header.exc_class) &&
-          seen.action == action_of(other, header.exc_class)) begin
+      if (seen.action != action_of(
+              header.exc_action, header.exc_class
+          ) && seen.action == action_of(
+              other, header.exc_class
+          )) begin
         header.exc_action = other;
       end
       if (header.exc_action == action_writes[index].written) begin
@@ -156,21 +159,36 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
     model_class_count[header.exc_class]++;
     result_class_count[seen.exc_class]++;
     action_count[seen.exc_class][seen.action]++;
+    env.vif.cover_exc_action(int'(seen.exc_class), int'(seen.action));
     if (seen.hit) begin
       hit_count++;
       if (seen.action == ACTION_CLASSIFY) begin
         classify_hits[seen.exc_class]++;
         exact_hits[seen.exc_class] += (seen.source == 0) ? 1 : 0;
+        if (seen.source == 0) begin
+          env.vif.cover_exact_hit(int'(seen.exc_class));
+        end
       end
     end
     if (seen.exc_class == 0 && seen.action != ACTION_CLASSIFY) begin
-      chn_tb_report::error($sformatf("header %0d (%s): well-formed header with action %0d",
-                                     header.serial, header.kind, seen.action));
+      chn_tb_report::error($sformatf(
+                           "header %0d (%s): well-formed header with action %0d",
+                           header.serial,
+                           header.kind,
+                           seen.action
+                           ));
     end
     if (seen.action != ACTION_CLASSIFY &&
         (seen.hit || seen.rule_index != 0 || seen.rule_priority != 0 || seen.source != 0)) begin
-      chn_tb_report::error($sformatf("header %0d (%s): match fields set with action %0d: %s",
-                                     header.serial, header.kind, seen.action, result_text(seen)));
+      chn_tb_report::error($sformatf(
+                           "header %0d (%s): match fields set with action %0d: %s",
+                           header.serial,
+                           header.kind,
+                           seen.action,
+                           result_text(
+                               seen
+                           )
+                           ));
     end
   endfunction
 
@@ -200,8 +218,8 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
     action_writes.push_back(write);
     cpu.write_reg(REG_EXC_ACTION, value);
     action_writes[$].last_cycle = env.vif.cycle;
-    check(model.exc_action == stored, $sformatf("EXC_ACTION model holds %08h after a write of %08h",
-                                                model.exc_action, value));
+    check(model.exc_action == stored, $sformatf(
+          "EXC_ACTION model holds %08h after a write of %08h", model.exc_action, value));
   endtask
 
   function logic [CSR_DATA_W-1:0] random_actions();
@@ -272,11 +290,11 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
       end
       "l4_past_window": begin
         if (!frame.is_ipv6() || frame.protocol != chn_frame_pkg::PROTO_TCP) return 1'b0;
-        frame.ext_count = 1;
+        frame.ext_count   = 1;
         frame.ext_type[0] = chn_frame_pkg::EXT_HOP_BY_HOP;
-        frame.ext_len[0] = 8'($urandom_range(12, 20));
+        frame.ext_len[0]  = 8'($urandom_range(12, 20));
         frame.payload_len = $urandom_range(0, 200);
-        frame.frame_len = -1;
+        frame.frame_len   = -1;
       end
       "ipv4_fragment": begin
         if (!frame.is_ipv4()) return 1'b0;
@@ -316,8 +334,9 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
         return header;
       end
     end
-    chn_tb_report::error($sformatf("exc_actions: no frame of shape %s parses to class %0d",
-                                   shape.name, shape.exc_class));
+    chn_tb_report::error(
+        $sformatf(
+        "exc_actions: no frame of shape %s parses to class %0d", shape.name, shape.exc_class));
     return stimulus.random_valid();
   endfunction
 
@@ -333,7 +352,8 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
 
     env.sink.stall_permille = 0;
     cpu.wait_init();
-    push(OP_SET_TUPLE, 0, '0, make_desc(ADDR_W, ADDR_W, L4_W, L4_W, PROTOCOL_W, FAMILY_W, IN_PORT_W));
+    push(OP_SET_TUPLE, 0, '0, make_desc(ADDR_W, ADDR_W, L4_W, L4_W, PROTOCOL_W, FAMILY_W, IN_PORT_W
+         ));
     push(OP_SET_TUPLE, 1, '0, make_desc(0, 0, 0, 0, 0, FAMILY_W, 0));
     foreach (shapes[index]) begin
       repeat (3) begin
@@ -374,8 +394,8 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
       if (setting != 0) begin
         write_actions(settings[setting]);
       end
-      expect_reg(REG_EXC_ACTION, 32'hFFFF, {16'h0, settings[setting][15:2], 2'b00},
-                 $sformatf("EXC_ACTION after a write of %04h", settings[setting][15:0]));
+      expect_reg(REG_EXC_ACTION, 32'hFFFF, {16'h0, settings[setting][15:2], 2'b00}, $sformatf(
+                 "EXC_ACTION after a write of %04h", settings[setting][15:0]));
       env.source.gap_permille = (setting % 2 == 0) ? 0 : 300;
       good_before = result_class_count[0];
       repeat (2) begin
@@ -392,29 +412,34 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
         send(stimulus.random_corrupt());
       end
       env.drain();
-      check(result_class_count[0] > good_before,
-            $sformatf("no well-formed header under EXC_ACTION %04h", settings[setting][15:0]));
+      check(result_class_count[0] > good_before, $sformatf(
+            "no well-formed header under EXC_ACTION %04h", settings[setting][15:0]));
     end
     env.quiesce();
 
     // Every class met every action, and a classify hit for every class
     for (int unsigned exc_class = 0; exc_class < 8; exc_class++) begin
-      $display("exc_actions: class %0d %s: classify %0d (%0d hits, %0d on the exact key), permit %0d, drop %0d, trap %0d (make test)",
-               exc_class, class_name(exc_class), action_count[exc_class][0],
-               classify_hits[exc_class], exact_hits[exc_class], action_count[exc_class][1],
-               action_count[exc_class][2], action_count[exc_class][3]);
-      check(exact_hits[exc_class] != 0,
-            $sformatf("class %0d never hit its exact key with classify", exc_class));
+      $display(
+          "exc_actions: class %0d %s: classify %0d (%0d hits, %0d on the exact key), permit %0d, drop %0d, trap %0d (figure)",
+          exc_class, class_name(exc_class), action_count[exc_class][0], classify_hits[exc_class],
+          exact_hits[exc_class], action_count[exc_class][1], action_count[exc_class][2],
+          action_count[exc_class][3]);
+      check(exact_hits[exc_class] != 0, $sformatf(
+            "class %0d never hit its exact key with classify", exc_class));
       for (int unsigned action = 0; action < 4; action++) begin
         if (exc_class != 0 || action == 0) begin
-          check(action_count[exc_class][action] != 0,
-                $sformatf("class %0d never seen with action %0d", exc_class, action));
+          check(action_count[exc_class][action] != 0, $sformatf(
+                "class %0d never seen with action %0d", exc_class, action));
         end
       end
     end
-    check(fast.fixed_checked == fast.checked && fast.max_latency == PIPELINE_DEPTH,
-          $sformatf("%0d of %0d results met an empty queue, max latency %0d, expected all at %0d",
-                    fast.fixed_checked, fast.checked, fast.max_latency, PIPELINE_DEPTH));
+    check(fast.fixed_checked == fast.checked && fast.max_latency == PIPELINE_DEPTH, $sformatf(
+          "%0d of %0d results met an empty queue, max latency %0d, expected all at %0d",
+          fast.fixed_checked,
+          fast.checked,
+          fast.max_latency,
+          PIPELINE_DEPTH
+          ));
   endtask
 
   // MUTATION CAMPAIGN
@@ -440,8 +465,11 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
     repeat (operators) begin
       do begin
         kind = chn_frame_pkg::mutation_e'($urandom_range(0, chn_frame_pkg::NUM_MUTATIONS - 1));
-      end while (!frame.mutate(kind));
+      end while (!frame.mutate(
+          kind
+      ));
       mutation_count[kind]++;
+      env.vif.cover_mutation(int'(kind));
     end
     if (operators == 0) begin
       left_valid++;
@@ -452,6 +480,7 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
     end
     frame.build(header.data, header.pkt_len);
     header.parse();
+    env.vif.cover_campaign_class(int'(header.exc_class));
     return header;
   endfunction
 
@@ -504,9 +533,8 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
     // Rules in every table and half the overflow array
     random_tuples();
     for (int unsigned table_num = 0; table_num < env.num_tables; table_num++) begin
-      repeat ($urandom_range(4, 16)) begin
-        random_table_insert(table_num);
-      end
+      repeat ($urandom_range(4, 16)) begin random_table_insert(table_num);
+          end
     end
     repeat (env.overflow_entries / 2) begin
       random_overflow_insert();
@@ -536,8 +564,9 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
     env.quiesce();
 
     // Counts
-    $display("mutation_campaign: %0d mutated and %0d left valid, %0d hits, %0d EXC_ACTION writes under traffic, %0d results in flight across a write (%0d with the new value) (make test)",
-             mutated, left_valid, hit_count, changes, open_actions, new_actions);
+    $display(
+        "mutation_campaign: %0d mutated and %0d left valid, %0d hits, %0d EXC_ACTION writes under traffic, %0d results in flight across a write (%0d with the new value) (figure)",
+        mutated, left_valid, hit_count, changes, open_actions, new_actions);
     for (int unsigned index = 0; index < chn_frame_pkg::NUM_MUTATIONS; index++) begin
       kind = chn_frame_pkg::mutation_e'(index);
       $display("mutation_campaign: operator %s applied %0d times", kind.name(),
@@ -546,17 +575,25 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
     end
     model_total = 0;
     for (int unsigned exc_class = 0; exc_class < 8; exc_class++) begin
-      $display("mutation_campaign: class %0d %s: %0d by the parsing model, %0d in the results (make test)",
-               exc_class, class_name(exc_class), model_class_count[exc_class],
-               result_class_count[exc_class]);
-      check(model_class_count[exc_class] == result_class_count[exc_class],
-            $sformatf("class %0d counted %0d times by the model and %0d times in the results",
-                      exc_class, model_class_count[exc_class], result_class_count[exc_class]));
+      $display(
+          "mutation_campaign: class %0d %s: %0d by the parsing model, %0d in the results (figure)",
+          exc_class, class_name(exc_class), model_class_count[exc_class],
+          result_class_count[exc_class]);
+      check(model_class_count[exc_class] == result_class_count[exc_class], $sformatf(
+            "class %0d counted %0d times by the model and %0d times in the results",
+            exc_class,
+            model_class_count[exc_class],
+            result_class_count[exc_class]
+            ));
       check(model_class_count[exc_class] != 0, $sformatf("class %0d never raised", exc_class));
       model_total += model_class_count[exc_class];
     end
-    check(model_total == total && fast.checked == env.source.accepted,
-          $sformatf("%0d headers counted, %0d checked, %0d accepted, %0d sent", model_total,
-                    fast.checked, env.source.accepted, total));
+    check(model_total == total && fast.checked == env.source.accepted, $sformatf(
+          "%0d headers counted, %0d checked, %0d accepted, %0d sent",
+          model_total,
+          fast.checked,
+          env.source.accepted,
+          total
+          ));
   endtask
 endclass

@@ -87,6 +87,7 @@ task chn_tb_test::pcap_cases();
       header.kind = $sformatf("%s %0d %s", packet.capture, packet.number, packet.name);
       header.parse();
       class_count[header.exc_class]++;
+      env.vif.cover_capture_class(int'(header.exc_class));
       if (header.exc_class == 0) begin
         valid_count++;
       end
@@ -97,18 +98,20 @@ task chn_tb_test::pcap_cases();
 
   // COVERAGE OF THE CAPTURES
   for (int unsigned exc_class = 0; exc_class < 8; exc_class++) begin
-    require(class_count[exc_class] != 0, $sformatf("pcap_cases: no packet of class %0d in %s", exc_class,
-                                                   folder));
+    require(class_count[exc_class] != 0, $sformatf(
+            "pcap_cases: no packet of class %0d in %s", exc_class, folder));
   end
   require(env.scoreboard.fixed_checked != 0, "pcap_cases: no header met an empty result queue");
-  require(env.scoreboard.hits >= valid_count,
-          $sformatf("pcap_cases: %0d hits for %0d well-formed headers", env.scoreboard.hits, valid_count));
-  $display("pcap_cases: %0d packets from %s sent four times, headers by class 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d",
-           packets.size(), folder, class_count[0], class_count[1], class_count[2], class_count[3],
-           class_count[4], class_count[5], class_count[6], class_count[7]);
-  $display("pcap_cases: %0d results checked, %0d hits, %0d long sink stalls", env.scoreboard.checked,
-           env.scoreboard.hits, env.sink.long_stalls);
-  $display("pcap_cases: latency %0d cycles for the %0d headers that met an empty result queue, at most %0d for the %0d with the sink ready (make test)",
-           env.scoreboard.fixed_latency_seen, env.scoreboard.fixed_checked, env.scoreboard.max_ready_latency,
-           env.scoreboard.ready_checked);
+  require(env.scoreboard.hits >= valid_count, $sformatf(
+          "pcap_cases: %0d hits for %0d well-formed headers", env.scoreboard.hits, valid_count));
+  $display(
+      "pcap_cases: %0d packets from %s sent four times, headers by class 0 to 7: %0d %0d %0d %0d %0d %0d %0d %0d",
+      packets.size(), folder, class_count[0], class_count[1], class_count[2], class_count[3],
+      class_count[4], class_count[5], class_count[6], class_count[7]);
+  $display("pcap_cases: %0d results checked, %0d hits, %0d long sink stalls",
+           env.scoreboard.checked, env.scoreboard.hits, env.sink.long_stalls);
+  $display(
+      "pcap_cases: latency %0d cycles for the %0d headers that met an empty result queue, at most %0d for the %0d with the sink ready (figure)",
+      env.scoreboard.fixed_latency_seen, env.scoreboard.fixed_checked,
+      env.scoreboard.max_ready_latency, env.scoreboard.ready_checked);
 endtask

@@ -157,6 +157,9 @@ class chn_tb_regs_test extends chn_tb_exc_test;
         if (first_tready_cycle < 0 && env.vif.s_hdr_tready === 1'b1) begin
           first_tready_cycle   = longint'(env.vif.cycle);
           first_tready_offered = env.vif.s_hdr_tvalid === 1'b1;
+          if (first_tready_offered) begin
+            env.vif.tready_rise_offered_count++;
+          end
         end
         if (first_irq_cycle < 0 && env.vif.irq === 1'b1) begin
           first_irq_cycle = longint'(env.vif.cycle);
@@ -188,6 +191,12 @@ class chn_tb_regs_test extends chn_tb_exc_test;
         status = 32'(chn_tb_top.u_dut.eng_csr_sts);
         status_pushes++;
         if (status.code == ST_SPILLED) begin
+          foreach (spill_push_cycle[table_num]) begin
+            if (table_num != status.table_num && spill_push_cycle[table_num].size() != 0) begin
+              env.vif.second_spill_table_count++;
+              break;
+            end
+          end
           spill_push_cycle[status.table_num].push_back(env.vif.cycle);
         end
       end
@@ -772,10 +781,12 @@ class chn_tb_regs_test extends chn_tb_exc_test;
           delta = longint'(reads[index].cycle) - longint'(crossing);
           if (delta >= 0 && delta <= 2) begin
             seen[int'(delta)]++;
+            env.vif.cover_count_carry(widths[width_index], int'(delta));
           end
           if (reads[index].high_read && reads[index].cycle <= crossing &&
               reads[index].high_cycle > crossing && widths[width_index] >= CSR_DATA_W) begin
             torn++;
+            env.vif.cover_count_hi_carry(widths[width_index]);
           end
         end
         done = seen[0] != 0 && seen[1] != 0 && seen[2] != 0 &&
@@ -861,8 +872,10 @@ class chn_tb_regs_test extends chn_tb_exc_test;
       foreach (reads[index]) begin
         if (reads[index].cycle == push_cycle) begin
           same++;
+          env.vif.spill_read_at_push_count++;
         end else if (reads[index].cycle == push_cycle + 1) begin
           next++;
+          env.vif.spill_read_after_push_count++;
         end
       end
     end
@@ -1788,6 +1801,13 @@ class chn_tb_regs_test extends chn_tb_exc_test;
     require(
         state[STATE_CMD_LEVEL_LSB+:4] != 0 && in_flight != 0 && results_waiting && header_offered,
         "reset_midtraffic: not everything was in flight at the reset");
+    if (state_seen != 0) begin
+      env.vif.reset_in_kick_count++;
+    end
+    if (state[STATE_CMD_LEVEL_LSB+:4] != 0 && in_flight != 0 && results_waiting && header_offered)
+    begin
+      env.vif.reset_in_flight_count++;
+    end
     old_rules = model.committed[$].rules;
     old_desc  = model.table_desc;
     reset_and_check("under traffic");

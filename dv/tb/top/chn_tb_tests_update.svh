@@ -98,10 +98,15 @@ class chn_tb_update_test extends chn_tb_test;
   endtask
 
   function void note_done();
-    chn_tb_cmd cmd;
+    chn_tb_cmd   cmd;
+    int unsigned first_victims;
     while (mine.size() != 0 && mine[0].done) begin
       cmd = mine.pop_front();
+      first_victims = slots.first_victims;
       slots.note(cmd, model.table_desc[cmd.table_num]);
+      if (feeding && slots.first_victims != first_victims) begin
+        env.vif.kick_under_traffic_count++;
+      end
     end
   endfunction
 
@@ -353,6 +358,9 @@ class chn_tb_update_test extends chn_tb_test;
             placed++;
           end else begin
             failed = batch[index];
+            if (failed.status.code inside {ST_SPILLED, ST_FULL}) begin
+              env.vif.bound_failure_count++;
+            end
           end
         end
       end
@@ -759,6 +767,7 @@ class chn_tb_update_test extends chn_tb_test;
                 deletes[index].status.way
                 ));
           covered = 1'b1;
+          env.vif.moved_rule_delete_count++;
         end
       end
     end
@@ -1357,7 +1366,7 @@ class chn_tb_update_test extends chn_tb_test;
       end
     end
     quiesce();
-    $display("fill_target: lowest fill %0d/%0d = %0d%% with %0d rows per way (make test)", worst,
+    $display("fill_target: lowest fill %0d/%0d = %0d%% with %0d rows per way (figure)", worst,
              capacity(), worst * 100 / capacity(), env.rows_per_way);
   endtask
 
@@ -1599,25 +1608,25 @@ class chn_tb_update_test extends chn_tb_test;
       end
     end
     $display(
-        "insert_rate_target: %0d inserts offered, one per %0d cycles, to tables at %0d%% load, %0d pushed and %0d completed (%0d OK), with a delete each and a commit every %0d periods (make test)",
+        "insert_rate_target: %0d inserts offered, one per %0d cycles, to tables at %0d%% load, %0d pushed and %0d completed (%0d OK), with a delete each and a commit every %0d periods (figure)",
         offers, period, load, inserts.size(), completed, ok_inserts, commit_every);
     $display(
-        "insert_rate_target: insert time from push to status read, mean %s cycles, longest %0d cycles; pushes at most %0d cycles into their period (make test)",
+        "insert_rate_target: insert time from push to status read, mean %s cycles, longest %0d cycles; pushes at most %0d cycles into their period (figure)",
         fraction(total_time, completed == 0 ? 1 : completed, 1), longest, latest_push);
     $display(
-        "insert_rate_target: window %0d cycles, the schedule of %0d periods and %0d cycles more to the last status, %s inserts completed per %0d cycles (make test)",
+        "insert_rate_target: window %0d cycles, the schedule of %0d periods and %0d cycles more to the last status, %s inserts completed per %0d cycles (figure)",
         window_end - window_start, offers, window_end - schedule_end, fraction(
         completed * period, window_end - window_start, 3), period);
     $display(
-        "insert_rate_target: %0d headers accepted in the window, %s headers per cycle, target 595/600 = 0.9917 (make test)",
+        "insert_rate_target: %0d headers accepted in the window, %s headers per cycle, target 595/600 = 0.9917 (figure)",
         headers, fraction(headers, window_end - window_start, 4));
     $display(
-        "insert_rate_target: command FIFO peak level %0d of %0d; at the quarter ends FIFO levels %0d/%0d/%0d/%0d and backlogs %0d/%0d/%0d/%0d commands (make test)",
+        "insert_rate_target: command FIFO peak level %0d of %0d; at the quarter ends FIFO levels %0d/%0d/%0d/%0d and backlogs %0d/%0d/%0d/%0d commands (figure)",
         peak_cmd_level, CMD_FIFO_DEPTH, quarter_level[0], quarter_level[1], quarter_level[2],
         quarter_level[3], quarter_backlog[0], quarter_backlog[1], quarter_backlog[2],
         quarter_backlog[3]);
     $display(
-        "insert_rate_target: backlog before each offer, mean per quarter %s/%s/%s/%s, largest %0d/%0d/%0d/%0d; %0d probes in the window (make test)",
+        "insert_rate_target: backlog before each offer, mean per quarter %s/%s/%s/%s, largest %0d/%0d/%0d/%0d; %0d probes in the window (figure)",
         fraction(backlog_sum[0], backlog_samples[0], 2), fraction(backlog_sum[1],
                                                                   backlog_samples[1], 2), fraction(
         backlog_sum[2], backlog_samples[2], 2), fraction(backlog_sum[3], backlog_samples[3], 2),

@@ -303,7 +303,8 @@ coverage: coverage-code coverage-toggle
 mutants:
 	python3 scripts/mutants_run.py --build $(BUILD)/mutants -j $(JOBS)
 
-# eqy proofs of the rows the table marks equivalent (outside CI, about ten minutes each)
+# equivalence proofs of the rows the table marks equivalent, eqy scripts and sby miters
+# (outside CI, up to about twenty minutes each)
 mutant-proofs:
 	python3 scripts/mutants_run.py --build $(BUILD)/mutants --prove
 

@@ -24,13 +24,17 @@ baseline fails cannot judge a mutant, so its rows are reported BASELINE-FAIL.
 The exit status is non-zero when a row that is not waived survived, when a
 row could not be judged (NO-BUILD, LINE-GONE, TIME-OUT, BASELINE-FAIL) or
 when more than one row in twenty is waived. A waiver that starts with
-"equivalent:" is an equivalence proof, dv/mutants/<id>.eqy, which does not
-count as a waiver; --prove runs those proofs with eqy instead of the tests.
+"equivalent:" stands for an equivalence proof, which does not count as a
+waiver. --prove runs those proofs instead of the tests: an eqy script
+(dv/mutants/<id>.eqy) or a miter description (dv/mutants/<id>.miter), which
+sby proves by k-induction and which must also fail on copies where the
+description's edit lets the mutant be seen.
 """
 
 import argparse
 import concurrent.futures
 import glob
+import json
 import os
 import re
 import resource
@@ -38,6 +42,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from mutants_draw import split_comment, statements  # noqa: E402
@@ -451,18 +456,35 @@ def equivalent(row):
     return row["waiver"].strip().startswith("equivalent:")
 
 
-def prove(row, args):
-    """Run the row's eqy proof on flat copies of rtl/ and its simulation models, gold/ as is,
-    gate/ mutated."""
-    work = os.path.join(args.build, f"prove_{row['id']}")
+def proof_file(row):
+    """The row's proof in dv/mutants/, an eqy script or a miter description, or None."""
+    for suffix in ("eqy", "miter"):
+        path = os.path.join(ROOT, "dv", "mutants", f"{row['id']}.{suffix}")
+        if os.path.exists(path):
+            return path
+    return None
+
+
+def flat_copies(work, row):
+    """gold/ and gate/ in work: flat copies of rtl/ with its simulation models and the proof
+    harness units of dv/mutants/, gate/ with the row applied. None or an error."""
     problem = prepare(work, row)
     if problem:
-        return False, problem
+        return problem
     for side, source in (("gold", ROOT), ("gate", work)):
         os.makedirs(os.path.join(work, side))
-        for path in glob.glob(os.path.join(source, "rtl", "**", "*.sv"), recursive=True):
+        for path in (glob.glob(os.path.join(source, "rtl", "**", "*.sv"), recursive=True)
+                     + glob.glob(os.path.join(ROOT, "dv", "mutants", "*.sv"))):
             shutil.copy(path, os.path.join(work, side))
-    script = os.path.join(ROOT, "dv", "mutants", f"{row['id']}.eqy")
+    return None
+
+
+def prove_eqy(row, script, args):
+    """(passed, detail) of the row's eqy proof."""
+    work = os.path.join(args.build, f"prove_{row['id']}")
+    problem = flat_copies(work, row)
+    if problem:
+        return False, problem
     shutil.copy(script, work)
     log = os.path.join(work, "eqy.log")
     with open(log, "w") as handle:
@@ -471,6 +493,213 @@ def prove(row, args):
     with open(log, errors="replace") as handle:
         passed = done.returncode == 0 and re.search(r"DONE \(PASS", handle.read()) is not None
     return passed, log
+
+
+# ---------------------------------------------------------------------------
+# MITER PROOFS
+# ---------------------------------------------------------------------------
+# A miter description (dv/mutants/<id>.miter) names the unit, its files, the registers that
+# may differ between the original and the mutant, the invariant under which they may, and
+# the edit that makes the mutant observable. Both copies of the unit are flattened, every
+# other register is exposed, and a generated harness asserts from the cycle after a reset
+# that the outputs and all those registers agree, which sby proves by k-induction.
+FLOP_TYPES = {"$dff", "$dffe", "$adff", "$adffe", "$aldff", "$aldffe", "$sdff", "$sdffe",
+              "$sdffce", "$dffsr", "$dffsre"}
+
+
+def read_sections(path):
+    """{section: lines} of a proof description, without comments and blank lines."""
+    sections, current = {}, None
+    with open(path) as handle:
+        for line in handle.read().split("\n"):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            header = re.fullmatch(r"\[(\w+)\]", text)
+            if header:
+                current = sections.setdefault(header.group(1), [])
+            elif current is None:
+                raise ValueError(f"{os.path.basename(path)}: text before the first section")
+            else:
+                current.append(text)
+    for name in ("unit", "files", "depth", "differ", "invariant", "observable", "trace"):
+        if not sections.get(name):
+            raise ValueError(f"{os.path.basename(path)}: no [{name}] section")
+    return sections
+
+
+def miter_units_script(sections):
+    """Yosys script that flattens both copies and exposes their shared registers."""
+    unit = sections["unit"][0]
+    top = unit.split()[0]
+    files = " ".join(sections["files"]).split()
+    lines = []
+    for side in ("gold", "gate"):
+        lines += [f"read_slang {' '.join(f'{side}/{name}' for name in files)} --top {unit}",
+                  f"prep -top {top}", "memory_map", "flatten", "opt_clean",
+                  f"rename {top} chn_miter_{side}", f"design -stash {side}"]
+    lines += ["design -copy-from gold -as chn_miter_gold chn_miter_gold",
+              "design -copy-from gate -as chn_miter_gate chn_miter_gate",
+              "write_json interface.json",
+              "expose -dff -shared chn_miter_gold chn_miter_gate",
+              "write_json units.json",
+              "write_rtlil units.il"]
+    return "\n".join(lines) + "\n"
+
+
+def wire_name(side, port):
+    return f"{side}_" + re.sub(r"\W", "_", port)
+
+
+def miter_harness(sections, work, outputs_only=False):
+    """Text of the miter harness, from the flattened units. Raises ValueError. With
+    outputs_only only the outputs are compared."""
+    with open(os.path.join(work, "interface.json")) as handle:
+        interface = json.load(handle)["modules"]["chn_miter_gold"]["ports"]
+    with open(os.path.join(work, "units.json")) as handle:
+        units = json.load(handle)["modules"]
+    gold, gate = units["chn_miter_gold"], units["chn_miter_gate"]
+    ports = gold["ports"]
+    if {name: len(port["bits"]) for name, port in ports.items()} != \
+            {name: len(port["bits"]) for name, port in gate["ports"].items()}:
+        raise ValueError("the two copies differ in their ports or registers")
+    for name in ("clk", "rst_n"):
+        if interface.get(name, {}).get("direction") != "input":
+            raise ValueError(f"the unit has no input {name}")
+    registers = [name for name in ports if name not in interface]
+    differ = " ".join(sections["differ"]).split()
+    for name in differ:
+        if name not in registers:
+            raise ValueError(f"[differ] names no register of the unit: {name}")
+
+    # every flop of either copy must sit in an exposed register
+    for module in (gold, gate):
+        exposed = {bit for name in registers for bit in module["ports"][name]["bits"]}
+        for cell_name, cell in module["cells"].items():
+            if cell["type"] in FLOP_TYPES:
+                if any(bit not in exposed for bit in cell["connections"]["Q"]):
+                    raise ValueError(f"flop {cell_name} is not a shared register")
+            elif re.search(r"dlatch|\$mem|\$ff$", cell["type"]):
+                raise ValueError(f"{cell['type']} cell {cell_name} left in the unit")
+
+    def width(name):
+        bits = len(ports[name]["bits"])
+        return f"[{bits - 1}:0] " if bits > 1 else ""
+
+    invariants = []
+    names = sorted(registers, key=len, reverse=True)
+    for text in sections["invariant"]:
+        for side in ("gold", "gate"):
+            for name in names:
+                text = re.sub(rf"\b{side}\.{re.escape(name)}(?![\w.])",
+                              wire_name(side, name), text)
+        if re.search(r"\b(gold|gate)\.", text):
+            raise ValueError(f"[invariant] names a register the unit does not have: {text}")
+        invariants.append(text)
+
+    inputs = [name for name, port in interface.items() if port["direction"] == "input"]
+    outputs = [name for name, port in interface.items() if port["direction"] == "output"]
+    lines = ["module chn_miter ("]
+    lines.append(",\n".join(f"    input {width(name)}{name}" for name in inputs))
+    lines.append(");")
+    for side in ("gold", "gate"):
+        for name in outputs + registers:
+            lines.append(f"  wire {width(name)}{wire_name(side, name)};")
+    for side in ("gold", "gate"):
+        connections = [f"      .{name}({name})" for name in inputs]
+        connections += [f"      .\\{name} ({wire_name(side, name)})"
+                        for name in outputs + registers]
+        lines.append(f"  chn_miter_{side} u_{side} (")
+        lines.append(",\n".join(connections))
+        lines.append("  );")
+    lines += ["  reg started = 1'b0;", "  always @(posedge clk) started <= 1'b1;",
+              "  always @* begin", "    if (!started) begin", "      assume (!rst_n);"]
+    same = [name for name in registers if name not in differ]
+    lines += [f"      assume ({wire_name('gold', name)} == {wire_name('gate', name)});"
+              for name in same]
+    lines.append("    end else begin")
+    lines += [f"      assert ({wire_name('gold', name)} == {wire_name('gate', name)});"
+              for name in outputs + ([] if outputs_only else same)]
+    lines += [] if outputs_only else [f"      assert ({text});" for text in invariants]
+    lines += ["    end", "  end", "endmodule", ""]
+    return "\n".join(lines)
+
+
+def observable_edits(sections, work):
+    """Apply the [observable] edits to both copies. None or an error."""
+    for line in sections["observable"]:
+        parts = [part.strip() for part in line.split("|")]
+        if len(parts) != 3:
+            return f"[observable] line is not 'file | old | new': {line}"
+        name, old, new = parts
+        for side in ("gold", "gate"):
+            path = os.path.join(work, side, name)
+            with open(path) as handle:
+                text = handle.read()
+            if text.count(old) != 1:
+                return f"[observable] text is not exactly once in {name}: {old}"
+            with open(path, "w") as handle:
+                handle.write(text.replace(old, new))
+    return None
+
+
+def prove_miter(row, description, args, observable=False):
+    """(result, detail) of the row's miter proof, result PASS, FAIL or ERROR. With observable
+    the [observable] edits are made to both copies first, and a bounded run from reset of
+    [trace] cycles looks for outputs that differ."""
+    work = os.path.join(args.build, f"prove_{row['id']}{'_observable' if observable else ''}")
+    try:
+        sections = read_sections(description)
+    except ValueError as error:
+        return "ERROR", str(error)
+    problem = flat_copies(work, row)
+    if not problem and observable:
+        problem = observable_edits(sections, work)
+    if problem:
+        return "ERROR", problem
+    env = dict(os.environ, TMPDIR="/tmp")
+    with open(os.path.join(work, "units.ys"), "w") as handle:
+        handle.write(miter_units_script(sections))
+    log = os.path.join(work, "units.log")
+    with open(log, "w") as handle:
+        done = subprocess.run(["yosys", "-q", "-l", "units.full.log", "units.ys"], cwd=work,
+                              stdout=handle, stderr=subprocess.STDOUT, env=env)
+    if done.returncode != 0:
+        return "ERROR", f"yosys exit {done.returncode}, {log}"
+    try:
+        harness = miter_harness(sections, work, outputs_only=observable)
+    except ValueError as error:
+        return "ERROR", str(error)
+    with open(os.path.join(work, "miter.v"), "w") as handle:
+        handle.write(harness)
+    with open(os.path.join(work, "miter.sby"), "w") as handle:
+        handle.write("[options]\nmode {}\ndepth {}\nvcd_sim on\n\n[engines]\nsmtbmc bitwuzla\n\n"
+                     "[script]\nread_rtlil units.il\nread_verilog -formal miter.v\n"
+                     "prep -top chn_miter\n\n[files]\nunits.il\nmiter.v\n"
+                     .format("bmc" if observable else "prove",
+                             int(sections["trace" if observable else "depth"][0])))
+    log = os.path.join(work, "sby.log")
+    with open(log, "w") as handle:
+        subprocess.run(["sby", "-f", "miter.sby"], cwd=work, stdout=handle,
+                       stderr=subprocess.STDOUT, env=env)
+    with open(log, errors="replace") as handle:
+        status = re.findall(r"DONE \((PASS|FAIL)", handle.read())
+    return (status[-1] if status else "ERROR"), log
+
+
+def prove(row, args):
+    """(passed, detail) of the row's proof. A miter proof counts only when it passes and the
+    same proof fails on the copies made observable."""
+    script = proof_file(row)
+    if script.endswith(".eqy"):
+        return prove_eqy(row, script, args)
+    result, detail = prove_miter(row, script, args)
+    if result != "PASS":
+        return False, f"{result}: {detail}"
+    check, check_detail = prove_miter(row, script, args, observable=True)
+    if check != "FAIL":
+        return False, f"observable copy {check}, not FAIL: {check_detail}"
+    return True, f"{detail}; observable copy fails: {check_detail}"
 
 
 def judge(row, outcome, reason, results):
@@ -572,17 +801,22 @@ def main():
     waived = [row for row in table if row["waiver"].strip() and not equivalent(row)]
     max_waived = len(table) // WAIVED_PER_ROWS
     for row in table:
-        if equivalent(row) and not os.path.exists(
-                os.path.join(ROOT, "dv", "mutants", f"{row['id']}.eqy")):
-            sys.exit(f"mutants_run: {row['id']} claims equivalence without {row['id']}.eqy")
+        if equivalent(row) and not proof_file(row):
+            sys.exit(f"mutants_run: {row['id']} claims equivalence without {row['id']}.eqy "
+                     f"or {row['id']}.miter")
     if args.prove:
         os.makedirs(args.build, exist_ok=True)
         proofs = [row for row in table if equivalent(row) and (not args.id or row["id"] in args.id)]
         failed = 0
         for row in proofs:
+            start = time.monotonic()
+            before = resource.getrusage(resource.RUSAGE_CHILDREN)
             passed, detail = prove(row, args)
+            after = resource.getrusage(resource.RUSAGE_CHILDREN)
+            cpu = (after.ru_utime + after.ru_stime) - (before.ru_utime + before.ru_stime)
             failed += not passed
-            print(f"{row['id']}\t{'PROVED' if passed else 'NOT-PROVED'}\t{detail}", flush=True)
+            print(f"{row['id']}\t{'PROVED' if passed else 'NOT-PROVED'}\t"
+                  f"{time.monotonic() - start:.0f} s, CPU {cpu:.0f} s\t{detail}", flush=True)
         sys.exit(1 if failed or not proofs else 0)
     rows = [row for row in table
             if (not args.unit or row["unit"] in args.unit) and (not args.id or row["id"] in args.id)]
@@ -609,22 +843,14 @@ def main():
     if others:
         print("not judged: " + ", ".join(f"{value} {key}" for key, value in sorted(others.items())))
     if counts.get("SURVIVED-WAIVED"):
-        print(f"waived survivors: {counts['SURVIVED-WAIVED']}")
-    # Waivers past the cap are an unmet target: they pass only while the README's known issues
-    # name every one of them.
+        proved = [row for row in rows
+                  if equivalent(row) and results[row["id"]][0] == "SURVIVED-WAIVED"]
+        print(f"waived survivors: {counts['SURVIVED-WAIVED']}, of which {len(proved)} with an "
+              f"equivalence proof (make mutant-proofs)")
+    print(f"waivers in the table: {len(waived)} of {len(table)} rows, at most {max_waived} allowed")
     over_cap = len(waived) > max_waived
     if over_cap:
         print(f"mutants_run: the table waives {len(waived)} rows, at most {max_waived} allowed")
-        with open(os.path.join(ROOT, "README.md")) as handle:
-            readme = handle.read()
-        known = readme[readme.find("## Known issues"):]
-        unlisted = [row["id"] for row in waived if not re.search(rf"\b{row['id']}\b", known)]
-        if readme.find("## Known issues") < 0 or unlisted:
-            print("mutants_run: waivers over the cap not in the README's known issues: "
-                  + (" ".join(unlisted) or "no known issues section"))
-        else:
-            print("mutants_run: every waiver is named in the README's known issues (unmet cap)")
-            over_cap = False
     killed = counts.get("KILLED", 0)
     survived = counts.get("SURVIVED", 0) + counts.get("SURVIVED-WAIVED", 0)
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)

@@ -28,6 +28,11 @@ Key extractor (``dv/tb/ext/``)
   length and offset corruption, truncation, garbage) and a reset with beats
   in flight.
 
+Parsing model (``dv/tb/ext/chn_ref_parse_check.sv``)
+  ``make test-model`` runs the parsing model alone on the directed frames of
+  the extractor testbench and requires the key and class that were worked
+  out by hand for each.
+
 Captures (``dv/tests/cases/``)
   ``make_captures.py`` writes three pcap captures with Scapy (valid frames,
   one or more frames per exception class, and the boundaries of every check
@@ -51,7 +56,17 @@ Update engine (``dv/tb/eng/``)
   that the active generation never changes except at a commit, that no active
   rule is ever missing from the table model during a move, that no key is held
   twice in one generation except the two copies of a move, and that the shadow
-  equals the active set after every commit. It runs 14 tests at two sizes.
+  equals the active set after every commit. One simulation runs its 18 tests
+  in turn: insert, duplicate, delete, covered, overflow, set_tuple, commit,
+  reinsert, kick, kick_bound, kick_bound_clamp, spill_full, spilled_tuple,
+  pending_delete, reset_occupancy, init, traffic and random.
+
+  kick_bound_clamp drives the engine's bound input with 127, 128, 129, 200
+  and 255 while the table model hashes every key to one bucket pair and that
+  pair is full, so no path exists and each walk runs to its bound. A spill must take as many
+  probes at every bound above 128 as at 128, and fewer at 127. The engine's
+  own clamp can be reached only in this testbench, because the KICK_BOUND
+  register already stores 128 for any larger write.
 
 Top level (``dv/tb/top/``)
   A class-based testbench with a header source with random gaps, a result sink
@@ -61,11 +76,9 @@ Top level (``dv/tb/top/``)
   rule list of an epoch whose parity matches the result's generation bit and
   that lies between the commits completed and the commits pushed before the
   header was accepted. A latency monitor measures every header. The tests
-  run at the default size (16 tables, 128 rows, 64 overflow entries). For
-  the parameter range, random_lookup, counters, reset_midtraffic and
-  kick_invariants also run at 4/32/16, 16/256/64, 4/256/64, 16/32/16 and
-  8/128/64, fill_target at 32 and 256 rows, and update_corners and
-  elephant_kicks at 4/32/16.
+  run at the default size (16 tables, 128 rows, 64 overflow entries), and
+  some of them also at other sizes across the parameter range, as listed
+  under Runs.
 
 Top-level tests
 ---------------
@@ -132,11 +145,11 @@ exc_actions         Every exception class with every action through EXC_ACTION, 
                     headers for each point where a class can be raised and corrupted
                     frames; class and action in every result, zero match fields for
                     every action but classify, latency exactly the pipeline depth
-mutation_campaign   Four runs of 50,000 headers from valid seeds with one to four stacked
-                    mutations (bit flips, byte overwrites, length, offset, next-header,
-                    fragment and EtherType corruption, truncation, random garbage), random
-                    rules, gaps, stalls and EXC_ACTION rewrites under traffic; the class
-                    counts of the model and of the result words printed and compared
+mutation_campaign   Headers from valid seeds with one to four stacked mutations (bit
+                    flips, byte overwrites, length, offset, next-header, fragment and
+                    EtherType corruption, truncation, random garbage), random rules, gaps,
+                    stalls and EXC_ACTION rewrites under traffic; the class counts of the
+                    model and of the result words printed and compared
 pcap_cases          Every packet of the captures four times, at the reset actions and at
                     classify, with the sink ready and with stalls, against rules that the
                     valid packets hit
@@ -153,6 +166,18 @@ reset_midtraffic    Reset alone and in mid-traffic with commands, a kick path an
                     port in the first cycle after the release, registers and counters at
                     their reset values, the engine idle until initialization ends, and
                     traffic after the reset correct against the reset model
+toggle_sweep        For toggle coverage of the top's ports and interconnect: odd and full
+                    descriptors in every table, a key with every address, port and
+                    ingress-port bit set in every table and the overflow array, keys with
+                    walking-one and walking-zero priorities, both buckets of one row
+                    filled in every table and deleted, inserts and commits while the
+                    header of their key streams, strobed writes to the read-write
+                    registers (KICK_BOUND above 128 included), writes to every other
+                    word, reads of the whole address space, and every table filled to its
+                    last slot with a reset between tables. Keys are aimed at chosen rows
+                    by solving the H3 matrices of the RTL package, for stimulus only.
+                    Every status, result and register read is checked against the
+                    reference model
 full_tie_order      A full tie goes to the lower table, and the overflow array loses it to
                     any table
 ==================  =====================================================================
@@ -160,7 +185,10 @@ full_tie_order      A full tie goes to the lower table, and the overflow array l
 The update tests build their rule placement knowledge only from status
 locations, since the hash is not part of the specification. They fill a table
 at KICK_BOUND 0 until an insert spills to learn that both of a key's buckets
-are full. A deleted committed rule keeps its slot until the next commit, so a
+are full. toggle_sweep is the one exception. It solves the H3 matrices of the
+RTL package for keys that land in chosen rows, but it uses them only to shape
+its stimulus, and its statuses, results and register reads are still checked
+against the reference model. A deleted committed rule keeps its slot until the next commit, so a
 key placed in one bucket, deleted and inserted again shows its other bucket.
 
 No simulation counts to 2^32, so counters deposits counts near the carries
@@ -169,68 +197,193 @@ that counter, with no event in flight. These are the only design registers a
 testbench writes. The spill counters are compared exactly against the SPILLED
 statuses seen at the engine's status handshake, before they are popped.
 
+Runs
+----
+
+Sizes are written as tables/rows per way/overflow entries, and a run uses
+seed 1 unless seeds are given. Besides the register header, parsing model and
+capture checks, ``make test`` runs the extractor testbench on seeds 1, 2 and
+3 (SEEDS), the update engine testbench at 4/32/16 and 16/128/64 (ENG_SIZES)
+on the same seeds, and the 46 top-level runs of TOP_TESTS, which reach both
+ends of every parameter. ``make test-long`` runs the 25 top-level runs of
+TOP_LONG_TESTS. Every top-level run writes a log of its own, so ``make -j``
+runs them side by side. A test prints each figure it measures on a line that
+ends in "(figure)", and make echoes those lines with the run's result.
+
+=========  ==============  ==============================================================
+Size       Target          Top-level tests
+=========  ==============  ==============================================================
+16/128/64  make test       six_rule, random_lookup, commit_midflight, latency,
+                           exc_actions, pcap_cases and irq_pending on seeds 1 and 2, and
+                           throughput, mapped_v4, ovf_not_duplicate, irq_status_level,
+                           cmd_fifo_full, csr_readback, set_tuple_reuse, kick_invariants,
+                           update_corners, protocol_cases, mutation_campaign, counters,
+                           reset_midtraffic, toggle_sweep and full_tie_order
+4/32/16    make test       random_lookup, counters, reset_midtraffic, kick_invariants,
+                           fill_target, insert_rate_target, irq_pending and
+                           update_corners, and elephant_kicks on seeds 1 and 2
+4/256/64   make test       random_lookup, counters, reset_midtraffic, kick_invariants
+16/256/64  make test       random_lookup, counters, reset_midtraffic
+16/128/64  make test-long  fill_target, insert_rate_target on seeds 1 and 2,
+                           mutation_campaign on seeds 1 to 4, random_lookup on seeds 3
+                           to 5, commit_midflight on seed 3, and kick_invariants,
+                           counters and reset_midtraffic on seed 2
+16/32/64   make test-long  fill_target
+16/256/64  make test-long  fill_target, kick_invariants
+16/32/16   make test-long  random_lookup, counters, reset_midtraffic, kick_invariants
+8/128/64   make test-long  random_lookup, counters, reset_midtraffic, kick_invariants
+=========  ==============  ==============================================================
+
+The run lengths are set in the tests. Four of them take a plusarg, which the
+make targets set only to shorten the campaign of ``make test``.
+
+==================  ================================================  ==============
+Test                Length                                            Plusargs
+==================  ================================================  ==============
+random_lookup       4,000 headers
+commit_midflight    6,000 headers
+latency             8,000 headers
+throughput          100,000 headers
+mutation_campaign   50,000 headers, 20,000 in ``make test``           HEADERS
+insert_rate_target  100 inserts offered, one per 6,000 cycles         OFFERS
+kick_invariants     3 tables loaded to 85%, then 30 rounds of         TABLES, ROUNDS
+                    inserts
+elephant_kicks      the elephant's table at 92% load, 24 rounds       LOAD, ROUNDS
+fill_target         every table up to its first failed insert
+==================  ================================================  ==============
+
 Targets
 -------
 
-Each figure is printed by the test that measures it, with the make target.
+Each figure is printed by the test that measures it. The table gives the
+make target whose run the figure comes from.
 
-=========================================  ===========================  ==============================
-Target (requirements)                      Test                         Measured (make test)
-=========================================  ===========================  ==============================
-595/600 headers per cycle, no updates      throughput                   100,000 headers in 100,000
-                                                                        cycles
-595/600 headers per cycle with 100,000     insert_rate_target           0.9987 headers per cycle;
-inserts per second at 85% load                                          100 of 100 offered inserts
-                                                                        completed at both seeds, mean
-                                                                        insert time 1,115 and 1,254
-                                                                        cycles, longest 9,925 and
-                                                                        11,537, FIFO peak 4 of 8
-Fixed latency of at most 40                latency, every test          28 cycles for every header that
-                                                                        met an empty queue
-90% fill before the first failure          fill_target                  lowest table 94% (128 rows),
-                                                                        91% (32 rows)
-200,000-header mutation campaign, no       mutation_campaign            4 x 50,000 headers, class
-hang, class counts printed                                              counts of model and results
-                                                                        equal
-=========================================  ===========================  ==============================
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 12 40
+
+   * - Target (requirements)
+     - Test
+     - Make target
+     - Measured
+   * - 595/600 headers per cycle, no updates
+     - throughput
+     - make test
+     - 100,000 headers in 100,000 cycles
+   * - 595/600 headers per cycle with 100,000 inserts per second at 85% load
+     - insert_rate_target
+     - make test-long
+     - 0.9987 headers per cycle at both seeds, 100 of 100 offered inserts
+       completed, mean insert time 1,115 and 1,254 cycles, longest 9,925 and
+       11,537, command FIFO peak 4 of 8
+   * - Fixed latency of at most 40
+     - latency, every test
+     - make test
+     - 28 cycles for every header that met an empty queue
+   * - 90% fill before the first failure
+     - fill_target
+     - make test-long
+     - lowest table 91% at 32 rows, 94% at 128 and at 256 rows
+   * - 200,000-header mutation campaign, no hang, class counts printed
+     - mutation_campaign
+     - make test-long
+     - 4 x 50,000 headers in 71,725 to 74,629 cycles a run, every result
+       checked, class counts of model and results equal
 
 Cover points
 ------------
 
-Every cover point below is required by the test that names it, which fails
-when its run does not reach it. The bound checkers also carry SVA cover
-properties, which are not collected into a report yet.
+Every cover point below is a cover statement that ``make coverage`` collects
+with Verilator's ``--coverage-user``. Most of them live in the top testbench's
+interface (``dv/tb/top/chn_tb_if.sv``). A test or scoreboard counts the event
+there when it happens and a cover property takes every change of the count,
+or the test samples a covergroup with the class, action, operator or carry of
+the event, one bin per value. Two are cover properties of the bound checkers
+on the design's own signals. The test that names a point still fails when its
+run does not reach it.
 
-==================================================  ======================
-Cover point                                         Required by
-==================================================  ======================
-Results of both generations seen                    commit_midflight
-A header met an empty queue, one had the sink       latency, pcap_cases
-ready throughout
-An insert under traffic took a cuckoo path          kick_invariants
-A delete met a rule moved by the insert before it   update_corners
-An insert failed at the bound (per table)           fill_target,
-                                                    update_corners
-The elephant's rule moved while it was looked up    elephant_kicks
-An engine write met a lookup read of the same row   elephant_kicks
-Every class with every action; every class hit      exc_actions
-its own exact key
-Every mutation operator applied, every class        mutation_campaign
-raised
-Every class in the captures                         pcap_cases
-A counter read met a result taken in its            counters
-handshake cycle; spills in two tables
-A SPILL_COUNT read in the cycle of a spill push     counters
-and one in the cycle after it
-PKT_COUNT reads 0, 1 and 2 cycles after the result  counters
-that crossed 2^24, 2^32, 2^40 and 2^48; a COUNT_HI
-read after the crossing of 2^32, 2^40 and 2^48
-for a counter word read before it
-A kick search or move in progress at the reset;     reset_midtraffic
-commands, headers and results in flight
-A header offered when s_hdr_tready rose after       reset_midtraffic
-reset
-==================================================  ======================
+``scripts/coverage_report.py`` reads the statement names from this table and
+prints each with its hits, every bin of a covergroup on a line of its own. It
+fails when a statement is missing from the data or was never hit. The other
+cover properties of the bound checkers follow in the same report and fail it
+when never hit, unless the exclusion file gives the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 28 22
+
+   * - Cover point
+     - Cover statement
+     - Required by
+   * - A result of the other generation than the result before it, so results
+       of both generations seen
+     - ``c_generation_switch``
+     - commit_midflight
+   * - A header met an empty result queue
+     - ``c_empty_queue_latency``
+     - latency, pcap_cases
+   * - A header had the sink ready throughout
+     - ``c_sink_ready_latency``
+     - latency
+   * - An insert under traffic took a cuckoo path
+     - ``c_kick_under_traffic``
+     - kick_invariants
+   * - A delete met a rule moved by the insert before it
+     - ``c_moved_rule_delete``
+     - update_corners
+   * - An insert failed at the bound (SPILLED or FULL)
+     - ``c_bound_failure``
+     - fill_target (in every table), update_corners
+   * - The elephant's rule moved while it was looked up
+     - ``c_elephant_move``
+     - elephant_kicks
+   * - An engine write met a lookup read of the same row
+     - ``c_lookup_collision``
+     - elephant_kicks
+   * - Every class with every action
+     - ``cg_exc_action``
+     - exc_actions
+   * - Every class hit its own exact key
+     - ``cg_exact_hit``
+     - exc_actions
+   * - Every mutation operator applied
+     - ``cg_mutation``
+     - mutation_campaign
+   * - Every class raised in the campaign
+     - ``cg_campaign_class``
+     - mutation_campaign
+   * - Every class in the captures
+     - ``cg_capture_class``
+     - pcap_cases
+   * - A counter read met a result taken in its handshake cycle
+     - ``c_count_read_meets_result``
+     - counters
+   * - Spills in two tables
+     - ``c_second_spill_table``
+     - counters
+   * - A SPILL_COUNT read in the cycle of a spill push
+     - ``c_spill_read_at_push``
+     - counters
+   * - A SPILL_COUNT read in the cycle after a spill push
+     - ``c_spill_read_after_push``
+     - counters
+   * - PKT_COUNT reads 0, 1 and 2 cycles after the result that crossed 2^24,
+       2^32, 2^40 and 2^48
+     - ``cg_count_carry``
+     - counters
+   * - A COUNT_HI read after the crossing of 2^32, 2^40 and 2^48 for a
+       counter word read before it
+     - ``cg_count_hi_carry``
+     - counters
+   * - A kick search or move in progress at the reset
+     - ``c_reset_in_kick``
+     - reset_midtraffic
+   * - Commands, headers and results in flight at the reset
+     - ``c_reset_in_flight``
+     - reset_midtraffic
+   * - A header offered when s_hdr_tready rose after reset
+     - ``c_tready_rise_offered``
+     - reset_midtraffic
 
 Formal proofs
 -------------
@@ -278,6 +431,15 @@ every command ends with a status is shown as a rank of engine steps that only
 falls and as bounded loops, not as a liveness proof, because only safety
 engines are run.
 
+Protocol models
+---------------
+
+``make model`` checks the two rumur models of the update protocol, described
+in Update protocol model check. It puts the stage numbers and FIFO depths of
+the RTL package ahead of each model as Murphi constants, compiles the
+generated C at -O2 and runs it on two threads (MODEL_THREADS). The target
+fails when a model finds an error or runs past 300 seconds.
+
 Mutants
 -------
 
@@ -286,10 +448,74 @@ Mutants
 bugs, applied only to copies of the RTL by ``scripts/mutants_run.py``. Each row
 names the one test expected to catch it, which the runner builds at the
 smallest size that test allows, with the C++ at -O0 and cached by ccache.
-``make mutants`` runs every row and fails on a survivor that is not waived
-in the table. A row whose waiver starts with "equivalent:" has an eqy proof
-in ``dv/mutants/``, which ``make mutant-proofs`` runs outside CI. Other
-waivers, each with its reason, are at most one row in twenty.
+``make mutants`` runs every row. It fails on a survivor that is not waived in
+the table, and when more than one row in twenty is waived. A waiver gives its
+reason in the table. The one waived row, M53, steps the kick walk's random
+generator on the cycles between victim choices instead of at them. The
+interface specification asks only for a random walk that can miss a path, and
+fill_target still meets the fill target with it, so no test can tell it from
+the original.
+
+A row whose waiver starts with "equivalent:" is not counted as waived. It has
+a proof in ``dv/mutants/``, which ``make mutant-proofs`` runs outside CI. The
+target fails on a proof that does not complete. There are two kinds:
+
+- An eqy script (``<id>.eqy``), used where the fault is in logic that no
+  reachable state can tell apart or in a branch that is never built.
+- A miter (``<id>.miter``), used for a reset value that is always loaded
+  before it is read. The runner flattens the original and the mutated unit
+  and exposes every register of both. It then writes a harness that holds
+  reset in the first cycle, starts the registers without reset equal in both
+  copies and asserts from the next cycle on that the outputs and every
+  register agree. The mutated register is the exception and may differ
+  only while the invariant in the file holds. sby proves the harness by
+  k-induction with smtbmc and bitwuzla. The runner fails the proof when a
+  flop of either copy is not one of the compared registers.
+
+Each miter file also gives an edit, made to both copies, that lets the reset
+value be read. On those copies a bounded run from reset must find outputs
+that differ, or the proof counts as failed. This shows that the harness can
+fail and that its assumptions are not contradictory.
+
+=====  ===============================  ==================================  ==  ==============================
+Row    Unit                             The mutated register may differ     k   Edit that makes it observable
+                                        while
+=====  ===============================  ==================================  ==  ==============================
+M35    admission with the four tuple    init_done is low                    1   tables initialized at reset
+       tables that drive init_done
+M42    command and status unit          no read word is valid               1   read word valid at reset
+M86    update engine                    the engine is outside the move      1   the kick decision keeps the old
+                                        steps                                   move position
+M87    update engine                    the engine is initializing, idle    1   no path clear in the decode
+                                        or decoding                             step
+M94    update engine joined to the      both valid bits of the entry are    2   overflow valid bits set at
+       overflow array                   clear                                   reset
+=====  ===============================  ==================================  ==  ==============================
+
+The units with the tables and the overflow array are small wrappers in
+``dv/mutants/`` that connect them as the top does. The other inputs of every
+miter are free and shared by both copies, and all five run at 4 tables, 32
+rows and 16 overflow entries.
+
+Outside CI
+----------
+
+CI runs ``make lint elab test formal mutants model`` and prints the CPU time
+of the whole run, which must stay within 100 CPU-minutes. The targets below
+are run by hand, either for their CPU time or because they need the
+OpenROAD flow:
+
+- ``make test-long``, the 25 runs above. Its last full run took 78
+  CPU-minutes: 34 to build the five testbenches and 44 to run the tests.
+- ``make coverage``, which builds the benches of ``make test`` again with
+  coverage and runs their tests. It fails on any miss that the exclusion
+  file does not explain, and its last run had none. Every line and branch
+  point of the RTL was hit except two lines that run only at elaboration,
+  36,382 of the 36,538 toggle points were hit with the other 156 excluded,
+  and every cover statement was hit except the FIFO's full, pop and push in
+  one cycle, which no FIFO of the block can reach.
+- ``make mutant-proofs``, the equivalence proofs of the mutant table.
+- ``make synth``, ``make pnr`` and ``make gates`` in the OpenROAD flow.
 
 Known gaps
 ----------
@@ -317,5 +543,4 @@ Not built
 ---------
 
 Unit layouts of the key extractor, update engine, command and status unit,
-admission, result queue, overflow array and mask and hash. Closure of
-``make coverage`` against its exclusion file.
+admission, result queue, overflow array and mask and hash.

@@ -83,12 +83,16 @@ The test command, which CI runs through `.ci/run`, is
 so that the top-level tests and the proofs run side by side. `.ci/run` prints
 the CPU time of the whole run at the end.
 
-The tests are the register header check (`make test-regs`), the capture
-cross-check against tshark (`make test-pcap`), the extractor testbench
-(`dv/tb/ext`), the update engine testbench (`dv/tb/eng`) and the top-level
-testbench (`dv/tb/top`), which runs at the default size and at three sizes
-across the parameter range in `make test`, and at two more in
-`make test-long`. The test plan is in
+The tests are the register header check (`make test-regs`), the parsing
+model's check against keys worked out by hand (`make test-model`), the
+capture cross-check against tshark (`make test-pcap`), the extractor
+testbench (`dv/tb/ext`, seeds 1 to 3), the update engine testbench
+(`dv/tb/eng`, 18 tests at 4/32/16 and 16/128/64, seeds 1 to 3) and the
+top-level testbench (`dv/tb/top`). Sizes are given as tables/rows per
+way/overflow entries. `make test` has 46 top-level runs, at the default
+size (16/128/64) and at 4/32/16, 4/256/64 and 16/256/64 across the parameter
+range. `make test-long` has 25 more, at the default size, at 16/256/64 and
+at three further sizes (16/32/64, 16/32/16 and 8/128/64). The test plan is in
 [doc/verification.rst](doc/verification.rst).
 
 ## Measured results
@@ -100,10 +104,10 @@ Figures are cycle counts at the default size unless a size is given, from
 | Target | Result |
 |---|---|
 | 595/600 headers per cycle | 100,000 headers in 100,000 cycles (throughput) |
-| 595/600 headers per cycle with one insert per 6,000 cycles at 85% load | 0.9987 headers per cycle at both seeds; 100 of 100 offered inserts completed, mean insert time 1,115 and 1,254 cycles, longest 9,925 and 11,537, command FIFO peak 4 of 8, no backlog growth (insert_rate_target) |
+| 595/600 headers per cycle with one insert per 6,000 cycles at 85% load | 0.9987 headers per cycle at both seeds; 100 of 100 offered inserts completed, mean insert time 1,115 and 1,254 cycles, longest 9,925 and 11,537, command FIFO peak 4 of 8, no backlog growth (insert_rate_target, make test-long) |
 | Fixed latency of at most 40 cycles | 28 cycles for every header that met an empty result queue, malformed or not (every top-level test) |
-| 90% fill per table before the first insert failure, 128-kick bound | lowest table 94% at 128 rows, 91% at 32 rows (fill_target) |
-| Mutation campaign of at least 200,000 headers, no hang, class counts printed | 4 runs of 50,000 headers, every result checked, class counts of the model and of the results equal (mutation_campaign) |
+| 90% fill per table before the first insert failure, 128-kick bound | lowest table 91% at 32 rows, 94% at 128 and at 256 rows (fill_target, make test-long) |
+| Mutation campaign of at least 200,000 headers, no hang, class counts printed | 4 runs of 50,000 headers in 71,725 to 74,629 cycles each, every result checked, class counts of the model and of the results equal (mutation_campaign, make test-long) |
 | A resident rule is never missed during a move | 181,051 and 292,103 lookups of a rule that kick paths moved 4 and 6 times, 218 and 262 lookup reads at the edge a write of the same row is made, no miss (elephant_kicks at 4 tables and 32 rows, two seeds) |
 | Mutants (97 one-line faults) | 86 killed; M18, M45, M68, M69 and M85 proved equivalent by eqy (make mutant-proofs); six waived with their reasons in the table, two over the cap (known issues); 19 to 22 CPU-minutes (make mutants) |
 | 600 MHz at the slow corner | met before placement, worst slack +372.7 ps (make synth, below); after layout met by the resolver and missed by one tuple table (make pnr, below) |
@@ -181,8 +185,8 @@ The other units were not laid out yet.
   written but not yet run to the end here.
 - `make test-long` and `make coverage` are outside CI because of their CPU
   time. The fill, insert-rate and full 200,000-header campaign figures above
-  are from their last full runs, which were made before the table write
-  register was added.
+  are from the last full run of `make test-long` (78 CPU-minutes), made with
+  the table write register.
 - The mutant table waives six rows where one in twenty (four of 97) is
   allowed: M35, M42, M86, M87 and M94 are reset values that are always
   loaded before they are read, and M53 steps the kick walk's random

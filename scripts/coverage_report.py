@@ -17,7 +17,7 @@ import re
 import sys
 
 RECORD = re.compile(r"^C '(.*)' (\d+)$")
-PLAN_NAME = re.compile(r"``((?:c|cg)_[a-z0-9_]+)``")
+PLAN_NAME = re.compile(r"``((?:c|cg)_[^`]+)``")
 PLAN_SECTION = "Cover points"
 DEFAULT_PLAN = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "doc",
                             "verification.rst")

@@ -242,6 +242,20 @@ now proved.
        with a status is proved as a rank that only falls, not as liveness.
      - ``make formal``: ``chn_fv_forward``, ``chn_fv_engine``.
 
+   * - 23
+     - Unit layout of one tuple table with the write registered: one decoded
+       enable per slot still drove about 680 macro mask pins, -1,290 ps
+       after detailed placement. With that fixed, the read merge became the
+       worst path: the forward unit's row-match flag crosses the block and
+       drives every merge mux of a way ahead of the 308-bit compare and the
+       slot select, -424 ps after detailed placement with ideal clocks.
+     - high
+     - One enable register per macro column, kept apart in synthesis (66
+       flops a table). The read merge is open: the planned fix is a
+       row-match flag per macro column inside the table and a compare of
+       the forwarded key beside the RAM compare.
+     - ``make pnr UNIT=chn_tuple_table``.
+
 Cases worked through and found sound: cuckoo moves with the copy written
 before the source is overwritten and both ways read in one cycle with write
 forwarding, kick paths that pass one bucket twice, a failed kick search that

@@ -42,8 +42,8 @@ endif
 # TUPLE TABLE MACROS
 # Left free, the macro placer lines the 44 macros up along the die edges, and the port buffers
 # then find no site beside their pins. The macros are fenced into the middle of the 206 um die
-# that 35% utilization gives, which leaves a 20 um ring for the port buffers. The fence also holds the
-# logic the macro placer clusters with the macros, so it cannot be smaller.
+# that 35% utilization gives, which leaves a 20 um ring for the port buffers. The fence also
+# holds the logic that the macro placer clusters with the macros, so it cannot be smaller.
 ifeq ($(UNIT),chn_tuple_table)
 export CORE_UTILIZATION = 35
 export RTLMP_FENCE_LX = 20

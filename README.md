@@ -109,8 +109,9 @@ Figures are cycle counts at the default size unless a size is given, from
 | 90% fill per table before the first insert failure, 128-kick bound | lowest table 91% at 32 rows, 94% at 128 and at 256 rows (fill_target, make test-long) |
 | Mutation campaign of at least 200,000 headers, no hang, class counts printed | 4 runs of 50,000 headers in 71,725 to 74,629 cycles each, every result checked, class counts of the model and of the results equal (mutation_campaign, make test-long) |
 | A resident rule is never missed during a move | 181,051 and 292,103 lookups of a rule that kick paths moved 4 and 6 times, 218 and 262 lookup reads at the edge a write of the same row is made, no miss (elephant_kicks at 4 tables and 32 rows, two seeds) |
-| Mutants (97 one-line faults) | 86 killed; M18, M45, M68, M69 and M85 proved equivalent by eqy (make mutant-proofs); six waived with their reasons in the table, two over the cap (known issues); 19 to 22 CPU-minutes (make mutants) |
-| 600 MHz at the slow corner | met before placement, worst slack +372.7 ps (make synth, below); after layout met by the resolver and missed by one tuple table (make pnr, below) |
+| Mutants (97 one-line faults) | 86 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent, by eqy or by an sby miter from reset (make mutant-proofs); M53 waived with its reason in the table, one of the four allowed; 18.2 CPU-minutes (make mutants) |
+| Coverage of the RTL, the top's interconnect and the test plan | every line and branch point hit but two that run only at elaboration; 36,382 of 36,538 toggle points hit and 156 excluded with their reasons; all 22 cover points of the test plan hit (make coverage, 64 CPU-minutes) |
+| 600 MHz at the slow corner | met before placement, worst slack +372.7 ps (make synth, below); after layout met by admission, the result queue and the resolver, missed by the tuple table (make pnr, below) |
 | Formal proofs of the invariants | 8 proofs, every property unbounded by k-induction (make formal); see the test plan |
 | Update protocol models at the current stage map | both models pass, drain margin 5 cycles over the overflow check (make model) |
 
@@ -156,30 +157,37 @@ their broadcast across the block.
 
 | Unit | Parameters | Setup WNS (ps) | Hold WNS (ps) | DRC | Cells | Result |
 |---|---|---|---|---|---|---|
+| chn_admission | default, 20% utilization for its 2,110 pins | +392.8 | +39.1 | 0 | 6,161 | met, routed |
+| chn_result | default | +342.2 | +47.0 | 0 | 6,700 | met, routed |
 | chn_resolver | default | +342.0 | +8.5 | 0 | 7,298 | met, routed (port budgets from the clock port, before the change above) |
-| chn_tuple_table | default, 44 macros | -644 after clock-tree repair | not repaired | not routed | 19,090 | missed, see the known issues |
+| chn_tuple_table | default, 44 macros | -424 after detailed placement, ideal clocks | not reached | not routed | 28,886 | missed after three attempts, see the known issues |
 
-The other units were not laid out yet.
+The key extractor, update engine, command and status unit, overflow array
+(at 16 entries) and mask and hash (at 4 tables) were not laid out yet.
 
 ## Known issues
 
-- The tuple table misses 1,667 ps in layout after two attempts. The first
-  had the write command decoded into the per-bit write mask and fanned out
-  to the macros in one cycle: -644 ps after clock-tree repair, and the hold
-  buffers on the same pins made detailed placement fail. The second
-  registers the write in each table first, but the one decoded enable per
-  slot still drives about 680 mask pins of both ways, and the flow buffers
-  it as a chain: -1,290 ps after detailed placement, and placement failed
-  after clock-tree synthesis on one dummy clock load. The next fix is one
-  enable register per macro column. The macros' clock tree also showed
-  600 ps of skew in the first attempt.
-- Only the resolver and the tuple table were laid out. The key extractor,
-  update engine, command and status unit, admission, result queue, overflow
-  array (at 16 entries) and mask and hash (at 4 tables) were not. The first
-  admission run stopped at pin placement, because its 2,110 pins need a die
-  perimeter of about 203 um and its core at 50% utilization gives 155 um.
-  The resolver was laid out with the port budgets counted from the clock
-  port, before the change to the register clock.
+- The tuple table misses 1,667 ps in layout after three attempts. The
+  first decoded the write command into the per-bit write mask and fanned it
+  out to the macros in one cycle (-644 ps after clock-tree repair, and the
+  hold buffers on the same pins made detailed placement fail). The second
+  registered the write first, but one decoded enable per slot still drove
+  about 680 mask pins (-1,290 ps after detailed placement). The third has one
+  enable register per macro column and the macros fenced into the middle of
+  the die. Its write paths now meet, and the worst path is the read merge:
+  the forward unit's row-match flag crosses the block (600 ps budget), drives
+  every merge mux of a way, and the merged row then goes through the 308-bit
+  key compare and the slot select into the s21 registers. That gives -424 ps
+  (total -102,378 ps) after detailed placement with ideal clocks, and
+  detailed placement then failed after clock-tree synthesis on one leaf
+  clock buffer inside the macro fence. The next fix is a row-match flag
+  register per macro column inside the table and a compare of the forwarded
+  key beside the RAM compare instead of behind the merge, with the macro
+  clock buffers given sites between the macros.
+- The key extractor, update engine, command and status unit, overflow array
+  (at 16 entries) and mask and hash (at 4 tables) were not laid out. The
+  resolver was laid out with the port budgets counted from the clock port,
+  before the change to the register clock.
 - `make gates` (a top-level test on the synthesized netlist at 4 tables,
   32 rows and 16 entries, and its release from reset from X in Icarus) was
   written but not yet run to the end here.
@@ -187,20 +195,20 @@ The other units were not laid out yet.
   time. The fill, insert-rate and full 200,000-header campaign figures above
   are from the last full run of `make test-long` (78 CPU-minutes), made with
   the table write register.
-- The mutant table waives six rows where one in twenty (four of 97) is
-  allowed: M35, M42, M86, M87 and M94 are reset values that are always
-  loaded before they are read, and M53 steps the kick walk's random
-  generator on other cycles, which the specification leaves free. eqy
-  proofs of M86 and M87 did not finish. `make mutants` passes on this
-  unmet cap only while this item names every waived row.
-- `make coverage` (about 63 CPU-minutes, outside CI) fails on 25 misses
-  that need tests: every line and branch point of the RTL is hit except the
-  kick-bound clamp arm of `chn_eng_kick.sv` (no bound above 128 is ever
-  requested), the FIFO cover point "full, pop and push in one cycle" has no
-  hit, and 1,647 of 36,538 toggle points of the top's ports and interconnect
-  are missed (mostly mask, probe response and descriptor bits). The test
-  plan's cover points are mostly checks inside tests, so only nine of them
-  are read from the coverage data.
+- `make coverage` (64 CPU-minutes, outside CI) passes: every line and
+  branch point of the RTL is hit except two lines of `chn_csr_counters.sv`
+  that run only at elaboration, 36,382 of 36,538 toggle points of the top's
+  ports and interconnect are hit and the other 156 are excluded, and every
+  cover point of the test plan is hit. The exclusions in
+  `dv/coverage/exclusions.txt` hold per line, so the lines of the result
+  word's reserved bits and of the occupancy word also waive the bits of
+  those lines that tests do reach. The engine's kick-bound clamp is reached
+  only in the engine testbench, because the KICK_BOUND register already
+  stores 128 for larger writes, and the FIFO cover point "full, pop and push
+  in one cycle" is excluded because every FIFO refuses a push while full.
+- toggle_sweep aims keys at chosen rows by solving the H3 matrices of the
+  RTL package. The matrices choose only the stimulus, and every status,
+  result and register read is checked against the reference model.
 - That every update command ends with a status is proved as a falling rank
   of engine steps and bounded loops, not as liveness. The forward proof
   tracks one slot, so the merge of several hitting slots is checked only in

@@ -38,24 +38,19 @@ module chn_fv_forward
   // ---------------------------------------------------------------------------
   chn_tbl_fwd_t                                       fwd_tbl_wr_s20;
   logic           [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0] fwd_tbl_sync_bits_s20;
-  logic           [NUM_TABLES-1:0][     NUM_WAYS-1:0] fwd_tbl_hit_s20;
   chn_hit_t                                           tbl_rsv_hit_s21;
   chn_probe_rsp_t                                     tbl_eng_rsp_s21;
   logic                                               tbl_init_done;
 
   chn_write_forward #(
-      .NUM_TABLES  (NUM_TABLES),
-      .ROWS_PER_WAY(ROWS_PER_WAY)
+      .NUM_TABLES(NUM_TABLES)
   ) u_write_forward (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .hash_tbl_meta_s19    (hash_tbl_meta_s19),
-      .hash_tbl_row_s19     (hash_tbl_row_s19),
       .eng_tbl_wr           (eng_tbl_wr),
       .eng_tbl_sync_bits    (eng_tbl_sync_bits),
       .fwd_tbl_wr_s20       (fwd_tbl_wr_s20),
-      .fwd_tbl_sync_bits_s20(fwd_tbl_sync_bits_s20),
-      .fwd_tbl_hit_s20      (fwd_tbl_hit_s20)
+      .fwd_tbl_sync_bits_s20(fwd_tbl_sync_bits_s20)
   );
 
   chn_tuple_table #(
@@ -74,7 +69,6 @@ module chn_fv_forward
       .eng_tbl_sync_bits         (eng_tbl_sync_bits[TABLE_INDEX]),
       .fwd_tbl_wr_s20            (fwd_tbl_wr_s20),
       .fwd_tbl_sync_bits_s20     (fwd_tbl_sync_bits_s20[TABLE_INDEX]),
-      .fwd_tbl_hit_s20           (fwd_tbl_hit_s20[TABLE_INDEX]),
       .tbl_rsv_hit_s21           (tbl_rsv_hit_s21),
       .tbl_eng_rsp_s21           (tbl_eng_rsp_s21),
       .tbl_init_done             (tbl_init_done)

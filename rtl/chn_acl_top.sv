@@ -79,7 +79,6 @@ module chn_acl_top
   // write forwarding to tables
   chn_tbl_fwd_t                                                        fwd_tbl_wr_s20;
   logic           [      NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            fwd_tbl_sync_bits_s20;
-  logic           [      NUM_TABLES-1:0][     NUM_WAYS-1:0]            fwd_tbl_hit_s20;
 
   // tables and overflow to resolver and engine
   chn_meta_t                                                           meta_s21;
@@ -183,18 +182,14 @@ module chn_acl_top
   // WRITE FORWARDING
   // ---------------------------------------------------------------------------
   chn_write_forward #(
-      .NUM_TABLES  (NUM_TABLES),
-      .ROWS_PER_WAY(ROWS_PER_WAY)
+      .NUM_TABLES(NUM_TABLES)
   ) u_write_forward (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
-      .hash_tbl_meta_s19    (hash_tbl_meta_s19),
-      .hash_tbl_row_s19     (hash_tbl_row_s19),
       .eng_tbl_wr           (eng_tbl_wr),
       .eng_tbl_sync_bits    (eng_tbl_sync_bits),
       .fwd_tbl_wr_s20       (fwd_tbl_wr_s20),
-      .fwd_tbl_sync_bits_s20(fwd_tbl_sync_bits_s20),
-      .fwd_tbl_hit_s20      (fwd_tbl_hit_s20)
+      .fwd_tbl_sync_bits_s20(fwd_tbl_sync_bits_s20)
   );
 
   // ---------------------------------------------------------------------------
@@ -217,7 +212,6 @@ module chn_acl_top
         .eng_tbl_sync_bits         (eng_tbl_sync_bits[table_index]),
         .fwd_tbl_wr_s20            (fwd_tbl_wr_s20),
         .fwd_tbl_sync_bits_s20     (fwd_tbl_sync_bits_s20[table_index]),
-        .fwd_tbl_hit_s20           (fwd_tbl_hit_s20[table_index]),
         .tbl_rsv_hit_s21           (tbl_rsv_hit_s21[table_index]),
         .tbl_eng_rsp_s21           (tbl_eng_rsp_s21[table_index]),
         .tbl_init_done             (tbl_init_done[table_index])

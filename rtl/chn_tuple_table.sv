@@ -22,7 +22,6 @@ module chn_tuple_table
     // write forwarding
     input  chn_tbl_fwd_t                                  fwd_tbl_wr_s20,
     input  logic           [SLOTS_PER_ROW-1:0]            fwd_tbl_sync_bits_s20,
-    input  logic           [     NUM_WAYS-1:0]            fwd_tbl_hit_s20,
     // results
     output chn_hit_t                                      tbl_rsv_hit_s21,
     output chn_probe_rsp_t                                tbl_eng_rsp_s21,
@@ -82,10 +81,9 @@ module chn_tuple_table
   // WRITE REGISTER
   // ---------------------------------------------------------------------------
   // The write command crosses the block, so it is registered here and lands
-  // one edge after the engine's bus shows it. The forwarding unit matches
-  // reads against the same delayed write. The engine never writes before
-  // init is done, so the reset value of the data register is what the init
-  // sequence writes.
+  // one edge after the engine's bus shows it. Reads are matched against the
+  // same delayed write. The engine never writes before init is done, so the
+  // reset value of the data register is what the init sequence writes.
   logic                             entry_write;
   logic                             sync_write;
   logic                             write_load;
@@ -249,6 +247,47 @@ module chn_tuple_table
   end
 
   // ---------------------------------------------------------------------------
+  // S19 ROW MATCH
+  // ---------------------------------------------------------------------------
+  // A sync write reaches the same row of every way, an entry write one way.
+  logic [NUM_WAYS-1:0] forward_s19;
+
+  always_comb begin
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      forward_s19[way] = ram_rd_en && write_en_q[way]
+          && (hash_tbl_row_s19[way][ROW_BITS-1:0] == write_row_q);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // FORWARD FLAG REGISTERS
+  // ---------------------------------------------------------------------------
+  // The row-match flag of a way is registered once for every macro column,
+  // and each copy selects the merge of that column's bits only, so no flag
+  // net fans out across the way. Keep holds the copies apart in synthesis.
+  logic [NUM_WAYS-1:0][RAM_ROW_W-1:0] forward_bits_s20;  // flag of each bit's column
+
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_forward_way
+    for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+      localparam int unsigned LOW_BIT = column * MACRO_W;
+      localparam int unsigned HIGH_BIT =
+          (LOW_BIT + MACRO_W < RAM_ROW_W) ? LOW_BIT + MACRO_W - 1 : RAM_ROW_W - 1;
+      logic forward_q;
+
+      (* keep *)
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          forward_q <= 1'b0;
+        end else begin
+          forward_q <= forward_s19[way];
+        end
+      end
+
+      assign forward_bits_s20[way][HIGH_BIT:LOW_BIT] = {(HIGH_BIT - LOW_BIT + 1) {forward_q}};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // S20 SLOT REGISTERS
   // ---------------------------------------------------------------------------
   logic            meta_valid_s20;
@@ -292,14 +331,12 @@ module chn_tuple_table
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
       bucket_write_t forward;
+      chn_bucket_t   merge;
 
       forward = bucket_write(fwd_tbl_wr_s20,
                              fwd_tbl_sync_bits_s20[way*SLOTS_PER_BUCKET+:SLOTS_PER_BUCKET]);
-      if (fwd_tbl_hit_s20[way]) begin
-        bucket_s20[way] = (ram_bucket_s20[way] & ~forward.mask) | (forward.data & forward.mask);
-      end else begin
-        bucket_s20[way] = ram_bucket_s20[way];
-      end
+      merge = forward.mask & forward_bits_s20[way];
+      bucket_s20[way] = (ram_bucket_s20[way] & ~merge) | (forward.data & merge);
     end
   end
 
@@ -311,20 +348,33 @@ module chn_tuple_table
   // read, so it costs no time, whereas a masked key register per table would
   // cost 308 flops a table.
   //
+  // The forwarded key is compared once, beside the RAM compares, and a slot
+  // whose key the forwarded write replaces takes that result. The merge then
+  // stays off the compare path, which starts at the macro output.
+  //
   // Two identical copies of an entry can hit together while the engine moves
   // it, so the select is an AND-OR mux that tolerates more than one hit.
+  localparam int unsigned KEY_LOW = ENTRY_W - KEY_W;  // lowest key bit of a slot
+
   chn_key_t                       key_s20;
+  logic                           forward_key_equal_s20;
+  logic       [SLOTS_PER_ROW-1:0] key_replaced_s20;
   logic       [SLOTS_PER_ROW-1:0] key_equal_s20;
   logic       [SLOTS_PER_ROW-1:0] slot_hit_s20;
   logic       [SLOTS_PER_ROW-1:0] select_s20;
   chn_entry_t                     selected_entry_s20;
 
   assign key_s20 = hash_tbl_key_s20 & hash_tbl_mask;
+  assign forward_key_equal_s20 = (fwd_tbl_wr_s20.entry.key == key_s20);
 
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
       for (int unsigned slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
-        key_equal_s20[way*SLOTS_PER_BUCKET+slot] = (bucket_s20[way][slot].key == key_s20);
+        key_replaced_s20[way*SLOTS_PER_BUCKET+slot] = forward_bits_s20[way][slot*ENTRY_W+KEY_LOW]
+            && !fwd_tbl_wr_s20.sync && (fwd_tbl_wr_s20.slot == slot[1:0])
+            && fwd_tbl_wr_s20.entry_en;
+        key_equal_s20[way*SLOTS_PER_BUCKET+slot] = key_replaced_s20[way*SLOTS_PER_BUCKET+slot]
+            ? forward_key_equal_s20 : (ram_bucket_s20[way][slot].key == key_s20);
         slot_hit_s20[way*SLOTS_PER_BUCKET+slot] = meta_valid_s20
             && key_equal_s20[way*SLOTS_PER_BUCKET+slot]
             && bucket_s20[way][slot].valid[meta_gen_s20];

@@ -5,27 +5,28 @@ module chn_tuple_table_checker
     parameter int unsigned ROWS_PER_WAY = ROWS_PER_WAY_DEFAULT,
     parameter int unsigned TABLE_INDEX  = 0
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic                                          meta_valid_s19,
-    input logic                                          meta_probe_s19,
-    input logic           [     NUM_WAYS-1:0][ROW_W-1:0] row_s19,
-    input chn_tbl_wr_t                                   eng_tbl_wr,
-    input logic           [SLOTS_PER_ROW-1:0]            eng_tbl_sync_bits,
-    input logic                                          tbl_init_done,
-    input logic                                          meta_valid_s20,
-    input logic                                          meta_probe_s20,
-    input logic           [SLOTS_PER_ROW-1:0]            slot_hit_s20,
-    input chn_bucket_t    [     NUM_WAYS-1:0]            bucket_s20,
-    input chn_entry_t                                    selected_entry_s20,
-    input logic                                          meta_gen_s20,
-    input chn_key_t                                      key_s20,
-    input logic                                          readback_way_s20,
-    input logic           [              1:0]            readback_slot_s20,
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              meta_valid_s19,
+    input logic                                              meta_probe_s19,
+    input logic           [     NUM_WAYS-1:0][    ROW_W-1:0] row_s19,
+    input chn_tbl_wr_t                                       eng_tbl_wr,
+    input logic           [SLOTS_PER_ROW-1:0]                eng_tbl_sync_bits,
+    input logic                                              tbl_init_done,
+    input logic                                              meta_valid_s20,
+    input logic                                              meta_probe_s20,
+    input logic           [SLOTS_PER_ROW-1:0]                slot_hit_s20,
+    input logic           [     NUM_WAYS-1:0][RAM_ROW_W-1:0] forward_bits_s20,
+    input chn_bucket_t    [     NUM_WAYS-1:0]                bucket_s20,
+    input chn_entry_t                                        selected_entry_s20,
+    input logic                                              meta_gen_s20,
+    input chn_key_t                                          key_s20,
+    input logic                                              readback_way_s20,
+    input logic           [              1:0]                readback_slot_s20,
     // only the hit bit and the probe's slot fields are checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input chn_hit_t                                      tbl_rsv_hit_s21,
-    input chn_probe_rsp_t                                tbl_eng_rsp_s21
+    input chn_hit_t                                          tbl_rsv_hit_s21,
+    input chn_probe_rsp_t                                    tbl_eng_rsp_s21
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -175,6 +176,22 @@ module chn_tuple_table_checker
     end
   end
 
+  // Every column's copy of a way's row-match flag is set exactly for a read
+  // of the row that a write reaching that way lands in.
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_forward
+    a_forward_flags_are_written_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        forward_bits_s20[way] == {RAM_ROW_W{(meta_valid_s20 || meta_probe_s20) && written_s20[way]}})
+    else
+      $error(
+          "table %0d way %0d: forward flags %h for a read%s",
+          TABLE_INDEX,
+          way,
+          forward_bits_s20[way],
+          written_s20[way] ? " of the written row" : " of another row"
+      );
+  end
+
   // The probe response and the header hit carry the read of s20.
   chn_entry_t readback_s20;
 
@@ -202,6 +219,13 @@ module chn_tuple_table_checker
           bucket_s20[way][slot].key == key_s20
       ))
       else $error("table %0d: probe key compare differs from the row read", TABLE_INDEX);
+
+      a_slot_hit_is_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          meta_valid_s20
+          |-> slot_hit_s20[way*SLOTS_PER_BUCKET+slot]
+              == (bucket_s20[way][slot].key == key_s20 && bucket_s20[way][slot].valid[meta_gen_s20]))
+      else $error("table %0d: slot hit differs from the compare of the row read", TABLE_INDEX);
 
       a_header_hits_new_row :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -278,6 +302,7 @@ bind chn_tuple_table chn_tuple_table_checker #(
     .meta_valid_s20    (meta_valid_s20),
     .meta_probe_s20    (meta_probe_s20),
     .slot_hit_s20      (slot_hit_s20),
+    .forward_bits_s20  (forward_bits_s20),
     .bucket_s20        (bucket_s20),
     .selected_entry_s20(selected_entry_s20),
     .meta_gen_s20      (meta_gen_s20),

@@ -1,4 +1,4 @@
-// Row-match flags and write copy of the forwarding unit, bound into chn_write_forward.
+// Write copy of the forwarding unit and same-row reads, bound into chn_acl_top.
 /* verilator lint_off UNUSEDSIGNAL */
 module chn_write_forward_checker
   import chn_acl_pkg::*;
@@ -13,8 +13,7 @@ module chn_write_forward_checker
     input chn_tbl_wr_t                                                 eng_tbl_wr,
     input logic         [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            eng_tbl_sync_bits,
     input chn_tbl_fwd_t                                                fwd_tbl_wr_s20,
-    input logic         [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            fwd_tbl_sync_bits_s20,
-    input logic         [NUM_TABLES-1:0][     NUM_WAYS-1:0]            fwd_tbl_hit_s20
+    input logic         [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            fwd_tbl_sync_bits_s20
 );
 
   // Header lookups since time zero that read a row at the edge that an engine
@@ -27,7 +26,6 @@ module chn_write_forward_checker
   // WRITTEN ROWS
   // ---------------------------------------------------------------------------
   logic [NUM_TABLES-1:0][NUM_WAYS-1:0] written_s19;  // way read at the row written this cycle
-  logic read_s19;
 
   // The tables register the bus before their RAMs, so a write lands one edge
   // after the bus shows it.
@@ -43,8 +41,6 @@ module chn_write_forward_checker
       landing_sync_bits <= eng_tbl_sync_bits;
     end
   end
-
-  assign read_s19 = hash_tbl_meta_s19.valid || hash_tbl_meta_s19.probe;
 
   always_comb begin
     written_s19 = '0;
@@ -69,29 +65,17 @@ module chn_write_forward_checker
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
-  a_hit_is_written_read :
-  assert property (@(posedge clk) disable iff (!rst_n) fwd_tbl_hit_s20 == $past(
-      read_s19 ? written_s19 : '0
-  ))
-  else $error("forward flags %h differ from the rows written under a read", fwd_tbl_hit_s20);
-
-  a_entry_write_one_way :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
-      landing_wr.sync
-  ) |-> $onehot0(
-      fwd_tbl_hit_s20
-  ))
-  else $error("an entry write forwarded to %0d ways", $countones(fwd_tbl_hit_s20));
-
+  // The tables merge the copy only under their own row-match flags, which
+  // their checkers compare with the reads of written rows.
   a_copy_of_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fwd_tbl_hit_s20 != '0
-      |-> fwd_tbl_wr_s20 == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      landing_wr.en
+  ) |-> fwd_tbl_wr_s20 == $past(
       chn_tbl_fwd(landing_wr)
   ) && fwd_tbl_sync_bits_s20 == $past(
       landing_sync_bits
   ))
-  else $error("forwarded write differs from the write of the read cycle");
+  else $error("forwarded write differs from the write that landed in the cycle before");
 
   a_rows_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -104,7 +88,16 @@ module chn_write_forward_checker
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind chn_write_forward chn_write_forward_checker #(
+bind chn_acl_top chn_write_forward_checker #(
     .NUM_TABLES  (NUM_TABLES),
     .ROWS_PER_WAY(ROWS_PER_WAY)
-) u_checker (.*);
+) u_write_forward_checker (
+    .clk                  (clk),
+    .rst_n                (rst_sync_n),
+    .hash_tbl_meta_s19    (hash_tbl_meta_s19),
+    .hash_tbl_row_s19     (hash_tbl_row_s19),
+    .eng_tbl_wr           (eng_tbl_wr),
+    .eng_tbl_sync_bits    (eng_tbl_sync_bits),
+    .fwd_tbl_wr_s20       (fwd_tbl_wr_s20),
+    .fwd_tbl_sync_bits_s20(fwd_tbl_sync_bits_s20)
+);

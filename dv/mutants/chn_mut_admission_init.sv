@@ -31,8 +31,7 @@ module chn_mut_admission_init
     input  chn_tbl_wr_t                                                  eng_tbl_wr,
     input  logic          [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            eng_tbl_sync_bits,
     input  chn_tbl_fwd_t                                                 fwd_tbl_wr_s20,
-    input  logic          [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            fwd_tbl_sync_bits_s20,
-    input  logic          [NUM_TABLES-1:0][     NUM_WAYS-1:0]            fwd_tbl_hit_s20
+    input  logic          [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            fwd_tbl_sync_bits_s20
 );
 
   logic                  init_done;
@@ -76,7 +75,6 @@ module chn_mut_admission_init
         .eng_tbl_sync_bits         (eng_tbl_sync_bits[table_index]),
         .fwd_tbl_wr_s20            (fwd_tbl_wr_s20),
         .fwd_tbl_sync_bits_s20     (fwd_tbl_sync_bits_s20[table_index]),
-        .fwd_tbl_hit_s20           (fwd_tbl_hit_s20[table_index]),
         .tbl_rsv_hit_s21           (),
         .tbl_eng_rsp_s21           (),
         .tbl_init_done             (tbl_init_done[table_index])

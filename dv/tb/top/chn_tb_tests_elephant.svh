@@ -384,7 +384,7 @@ class chn_tb_elephant_test extends chn_tb_update_test;
   // COLLISION CHECK
   function void check_collisions();
     longint unsigned collisions;
-    collisions = chn_tb_top.u_dut.u_write_forward.u_checker.lookup_collisions;
+    collisions = chn_tb_top.u_dut.u_write_forward_checker.lookup_collisions;
     $display("elephant_kicks: %0d lookup reads met an engine write of the same row (figure)",
              collisions);
     check(row_writes + sync_row_writes != 0, "no engine write met a row the elephant reads");

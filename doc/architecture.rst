@@ -26,10 +26,11 @@ Unit                        Job
                             walk, L4 fields, exception class, 308-bit key
 ``chn_mask_hash``           Probe injection, per-table key mask, two H3
                             hashes per table, row addresses
-``chn_tuple_table``         Two ways of ``chn_ram_1r1w``, write-forward
-                            merge, key compare and hit select per table
+``chn_tuple_table``         Two ways of ``chn_ram_1r1w``, row match and
+                            write-forward merge, key compare and hit select
+                            per table
 ``chn_write_forward``       One registered copy of the engine's write command
-                            and a row-match flag per way
+                            for all tables
 ``chn_overflow``            Ternary compare of every entry and the best-hit
                             tree
 ``chn_resolver``            Best hit over the tables and the overflow
@@ -78,7 +79,7 @@ default size the tables use 704 macros.
 
 The hash unit's row register drives the macro read address directly. The
 macro returns the row in the next cycle, about 218 ps after the clock, and
-the forward merge, the key compare, the generation check and the one-hot
+the key compare, the forward merge, the generation check and the one-hot
 select of the hit finish in that cycle. The key travels as one shared
 register, and each table applies its own static mask beside the compare, so
 no table keeps a key copy or a full-row register of its own.
@@ -97,10 +98,15 @@ write therefore reaches the RAM one cycle after the bus shows it, in the
 engine's order.
 A lookup that reads a row in the cycle a write lands in it must see the new
 row, and the macro does not promise that. ``chn_write_forward`` registers the
-bus once in step with the tables, matches the reads of s19 against that
-delayed write, and keeps one registered copy of it for the whole block and a
-registered row-match flag per way. Each table merges the copy into the way's
-read data under its flag.
+bus once in step with the tables and keeps one registered copy of every
+landing write for the whole block. Each table matches its reads of s19
+against its own registered write and registers the row-match flag of a way
+once for every macro column (44 flag flops a table at the default size), so
+each copy drives only the merge of that column's bits. The merge replaces
+the written bits of the read data in s20, but the key compare does not wait
+for it. The forwarded key is compared with the lookup key once per table,
+beside the RAM compares, and a slot whose key the write replaces takes that
+result.
 
 Update engine
 -------------

@@ -251,10 +251,13 @@ now proved.
        slot select, -424 ps after detailed placement with ideal clocks.
      - high
      - One enable register per macro column, kept apart in synthesis (66
-       flops a table). The read merge is open: the planned fix is a
-       row-match flag per macro column inside the table and a compare of
-       the forwarded key beside the RAM compare.
-     - ``make pnr UNIT=chn_tuple_table``.
+       flops a table). Each table then matches its reads against its own
+       write register with a row-match flag per macro column (44 flops a
+       table) and compares the forwarded key beside the RAM compare, so the
+       merge is off the compare path. Proved equivalent to the earlier
+       forward unit and tables from reset; not yet laid out.
+     - ``make pnr UNIT=chn_tuple_table``; ``make formal``
+       (``chn_fv_forward``).
 
 Cases worked through and found sound: cuckoo moves with the copy written
 before the source is overwritten and both ways read in one cycle with write

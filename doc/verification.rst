@@ -138,9 +138,9 @@ elephant_kicks      At 4 tables and 32 rows, one header every cycle for a rule i
                     was another one, K is taken out, that rule put back and the buckets
                     refilled. Then 24 rounds delete the neighbours of the elephant's rule
                     and put them back so that inserts start from its full bucket, and
-                    engine writes meet lookup reads of the same row (the forward unit's
-                    collision count must be above zero). Every result must hit the rule
-                    and match the reference
+                    engine writes meet lookup reads of the same row (the forward
+                    checker's collision count must be above zero). Every result must hit
+                    the rule and match the reference
 exc_actions         Every exception class with every action through EXC_ACTION, hand-shaped
                     headers for each point where a class can be raised and corrupted
                     frames; class and action in every result, zero match fields for

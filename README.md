@@ -44,9 +44,9 @@ on ASAP7.
   moves, spill to the overflow array after a failed search.
 - Fixed pipeline of 28 cycles and a credit limit of 29, so a sink stall only
   drains the pipeline.
-- Per-table write forwarding from one registered copy of the engine's write
-  command, so a lookup that reads a row in the cycle the engine writes it
-  sees the new row.
+- Write forwarding from one registered copy of the engine's write command
+  and a row match in each table, so a lookup that reads a row in the cycle
+  the engine writes it sees the new row.
 - Registers over AXI4-Lite with 48-bit packet, miss, exception-class,
   match and spill counters, occupancy words and an interrupt, described for
   software by the C header [include/chn_acl_regs.h](include/chn_acl_regs.h).
@@ -181,10 +181,14 @@ The key extractor, update engine, command and status unit, overflow array
   key compare and the slot select into the s21 registers. That gives -424 ps
   (total -102,378 ps) after detailed placement with ideal clocks, and
   detailed placement then failed after clock-tree synthesis on one leaf
-  clock buffer inside the macro fence. The next fix is a row-match flag
-  register per macro column inside the table and a compare of the forwarded
-  key beside the RAM compare instead of behind the merge, with the macro
-  clock buffers given sites between the macros.
+  clock buffer inside the macro fence. Since then each table matches its
+  own reads against its write register, with a row-match flag register per
+  macro column, and compares the forwarded key beside the RAM compare
+  instead of behind the merge. An sby proof from reset showed the old and
+  new forward unit with four tables equivalent at 32 rows, and a unit
+  synthesis before placement moved the worst s20 slack from +44 ps to
+  +330 ps. That version has not been laid out, and the macro clock buffers
+  still need sites between the macros.
 - The key extractor, update engine, command and status unit, overflow array
   (at 16 entries) and mask and hash (at 4 tables) were not laid out. The
   resolver was laid out with the port budgets counted from the clock port,
@@ -216,8 +220,10 @@ The key extractor, update engine, command and status unit, overflow array
   simulation.
 - `make synth` times the netlist before placement, after `repair_design
   -pre_placement` has buffered the high-fanout nets, with no wire estimate
-  and ideal clocks. It was not run again after the table write register
-  (6,296 more flops). The run takes about 75 minutes, so it is outside CI.
+  and ideal clocks. It was not run again after the tables took their own
+  write register, per-column enable and row-match flag registers (about
+  8,000 more flops), so the table above and the 994 forwarding flops
+  predate them. The run takes about 75 minutes, so it is outside CI.
 - The port delays (500 ps max, 50 and 20 ps min, 600 ps for a table's
   broadcast inputs) are the project's own budget, since no requirement
   gives one.

@@ -41,13 +41,17 @@ endif
 
 # TUPLE TABLE MACROS
 # Left free, the macro placer lines the 44 macros up along the die edges, and the port buffers
-# then find no site beside their pins. The macros are fenced into the middle of the 206 um die
-# that 35% utilization gives, which leaves a 20 um ring for the port buffers. The fence also
-# holds the logic that the macro placer clusters with the macros, so it cannot be smaller.
+# then find no site beside their pins. The macros are fenced into the middle of the 229 um die
+# that 28% utilization gives, which leaves a 20 um ring for the port buffers. They are spaced
+# 8 um apart with only 1 um of blockage, so the macro clock tree's leaf buffers find sites in
+# the channels between them. The fence also holds the logic that the macro placer clusters
+# with the macros, so it cannot be smaller.
 ifeq ($(UNIT),chn_tuple_table)
-export CORE_UTILIZATION = 35
+export CORE_UTILIZATION = 28
+export MACRO_PLACE_HALO = 4 4
+export MACRO_BLOCKAGE_HALO = 1
 export RTLMP_FENCE_LX = 20
 export RTLMP_FENCE_LY = 20
-export RTLMP_FENCE_UX = 186
-export RTLMP_FENCE_UY = 186
+export RTLMP_FENCE_UX = 209
+export RTLMP_FENCE_UY = 209
 endif

@@ -101,51 +101,82 @@ pnr:
 	python3 scripts/pnr_report.py --work $(PNR_DIR) --unit $(UNIT) --output $(PNR_DIR)/report.txt
 
 # GATE-LEVEL RUNS (outside CI)
-# The top is synthesized at the smallest size with the unit layout's config. One top-level test
-# runs on the netlist in Verilator, with the port checker only because the unit checkers bind
-# to modules that the flattened netlist no longer has, and the netlist must leave reset from X
-# in Icarus. Verilator takes cell models that Yosys writes from the Liberty functions, because
-# the platform's UDP models compile for hours there, and its C++ is compiled file by file,
-# because grouped files take several GB each. Icarus takes the platform's models.
-# make gates [GATES_TEST=random_lookup] [GATES_SEED=1]
+# The top is synthesized at the smallest size with the unit layout's config, and the CPU time and
+# peak memory of the synthesis are printed. The top-level tests of GATES_TESTS run on the netlist
+# in Verilator against the reference model, with the port checker only because the unit checkers
+# bind to modules that the flattened netlist no longer has. The netlist must then leave reset
+# from X in Icarus and classify its first headers. Verilator takes cell models that Yosys writes
+# from the Liberty functions, because the platform's UDP models compile for hours there. Its C++
+# is compiled file by file, because grouped files take several GB each, and only after Verilator
+# has ended, since Verilator holds about 5 GB. Icarus takes the platform's models. gates-sim and
+# gates-reset reuse the netlist of the last gates-synth, or take GATES_NETLIST.
+# make gates [GATES_TESTS="random_lookup:1 latency:1"]
 GATES_DIR := $(abspath $(BUILD))/gates
 GATES_SIZE := 4 32 16
-GATES_TEST ?= random_lookup
-GATES_SEED ?= 1
-GATES_NETLIST := $(GATES_DIR)/synth/results/asap7/chn_acl_top/base/1_2_yosys.v
+GATES_TESTS ?= random_lookup:1 random_lookup:2 commit_midflight:1 latency:1 throughput:1 \
+	pcap_cases:1 pcap_cases:2 mapped_v4:1 ovf_not_duplicate:1 irq_status_level:1 cmd_fifo_full:1 \
+	csr_readback:1 set_tuple_reuse:1 full_tie_order:1
+GATES_NETLIST ?= $(GATES_DIR)/synth/results/asap7/chn_acl_top/base/1_2_yosys.v
 GATES_LIBS = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_*.lib*)
 GATES_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATES_RAM := rtl/sim_models/fakeregfile_128x64.sv
 GATES_PARAMS := NUM_TABLES=$(word 1,$(GATES_SIZE)) ROWS_PER_WAY=$(word 2,$(GATES_SIZE)) \
 	OVERFLOW_ENTRIES=$(word 3,$(GATES_SIZE))
+GATES_TIME := $(GATES_DIR)/synth/time.txt
 
-.PHONY: gates
+.PHONY: gates gates-synth gates-sim gates-reset
 
 gates:
+	$(MAKE) --no-print-directory gates-synth
+	$(MAKE) --no-print-directory gates-sim
+	$(MAKE) --no-print-directory gates-reset
+
+gates-synth:
 	test -n "$(FLOW_HOME)"
 	rm -rf $(GATES_DIR)
-	mkdir -p $(GATES_DIR)/synth $(GATES_DIR)/sim $(GATES_DIR)/reset
-	$(MAKE) --no-print-directory -C $(GATES_DIR)/synth -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath syn/pnr.mk) WORK_HOME=$(GATES_DIR)/synth UNIT=chn_acl_top \
-	  PNR_PARAMS="$(subst =, ,$(GATES_PARAMS))" synth
+	mkdir -p $(GATES_DIR)/synth
+	/usr/bin/time -v -o $(GATES_TIME) $(MAKE) --no-print-directory -C $(GATES_DIR)/synth \
+	  -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr.mk) WORK_HOME=$(GATES_DIR)/synth \
+	  UNIT=chn_acl_top PNR_PARAMS="$(subst =, ,$(GATES_PARAMS))" synth
 	grep -E " cells$$|Chip area for module" $(GATES_DIR)/synth/reports/asap7/chn_acl_top/base/synth_stat.txt
+	awk -F': ' '/User time/ {user = $$2} /System time/ {sys = $$2} /Maximum resident/ {rss = $$2} \
+	  /Elapsed/ {wall = $$2} END {if (rss == "") exit 1; \
+	  printf "synthesis: CPU %.0f s, peak memory %.2f GB, elapsed %s\n", user + sys, rss / 1048576, wall}' \
+	  $(GATES_TIME)
+
+gates-sim:
+	test -s $(GATES_NETLIST)
+	rm -rf $(GATES_DIR)/sim
+	mkdir -p $(GATES_DIR)/sim
 	sed 's/^module chn_acl_top(/module chn_acl_top_netlist(/' $(GATES_NETLIST) > $(GATES_DIR)/sim/netlist.v
 	grep -q '^module chn_acl_top_netlist(' $(GATES_DIR)/sim/netlist.v
 	yosys -q -p "read_liberty -ignore_miss_func $(GATES_LIBS); write_verilog -noattr $(GATES_DIR)/sim/cells.v"
-	$(VERILATOR) --binary --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
-	  -j $(JOBS) --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 --timescale 1ns/1ps \
+	$(VERILATOR) --cc --exe --main --timing --assert -O2 -Wno-fatal -Wno-lint -Wno-style \
+	  -j $(JOBS) --output-groups 0 --timescale 1ns/1ps \
 	  --top-module chn_tb_top -Idv/tb/top -DCHN_NETLIST $(addprefix -DCHN_NETLIST_,$(GATES_PARAMS)) \
 	  $(addprefix -G,$(GATES_PARAMS)) \
 	  --Mdir $(GATES_DIR)/sim $(MODEL_SRC) $(TOP_TB) dv/tb/gates/chn_acl_top.sv \
 	  dv/checkers/chn_acl_top_port_checker.sv $(GATES_DIR)/sim/netlist.v $(GATES_DIR)/sim/cells.v \
 	  $(GATES_RAM)
-	$(GATES_DIR)/sim/Vchn_tb_top +TEST=$(GATES_TEST) +SEED=$(GATES_SEED) +verilator+rand+reset+2 \
-	  +verilator+seed+$(GATES_SEED) > $(GATES_DIR)/sim/run.log 2>&1; status=$$?; \
-	  grep -h "^TEST \|^summary\|^netlist run" $(GATES_DIR)/sim/run.log; \
-	  test $$status -eq 0 && grep -q "^TEST $(GATES_TEST): PASS" $(GATES_DIR)/sim/run.log
-	iverilog -g2012 -s chn_gates_reset_tb -o $(GATES_DIR)/reset/chn_gates_reset_tb.vvp \
-	  $(GATES_NETLIST) $(GATES_CELLS) $(GATES_RAM) dv/tb/gates/chn_gates_reset_tb.sv
+	$(MAKE) --no-print-directory -C $(GATES_DIR)/sim -f Vchn_tb_top.mk -j $(JOBS) OPT_FAST=-O1
+	failed=0; for run in $(GATES_TESTS); do \
+	  name=$${run%%:*}; seed=$${run##*:}; log=$(GATES_DIR)/sim/$$name.$$seed.log; \
+	  $(GATES_DIR)/sim/Vchn_tb_top +TEST=$$name +SEED=$$seed +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed > $$log 2>&1; status=$$?; \
+	  grep -h "^TEST \|^netlist run" $$log | tr '\n' ' '; echo "(seed $$seed)"; \
+	  if [ $$status -ne 0 ] || ! grep -q "^TEST $$name: PASS" $$log; then \
+	    echo "gate-level test $$name seed $$seed failed, log $$log"; failed=1; \
+	  fi; \
+	done; test $$failed -eq 0
+
+gates-reset:
+	test -s $(GATES_NETLIST)
+	rm -rf $(GATES_DIR)/reset
+	mkdir -p $(GATES_DIR)/reset
+	iverilog -g2012 -s chn_gates_reset_tb $(addprefix -Pchn_gates_reset_tb.,$(GATES_PARAMS)) \
+	  -o $(GATES_DIR)/reset/chn_gates_reset_tb.vvp $(GATES_NETLIST) $(GATES_CELLS) $(GATES_RAM) \
+	  dv/model/chn_ref_parse_pkg.sv dv/tb/gates/chn_gates_reset_tb.sv
 	vvp -n $(GATES_DIR)/reset/chn_gates_reset_tb.vvp > $(GATES_DIR)/reset/run.log 2>&1; status=$$?; \
 	  grep -h "^ERROR\|^GATES RESET" $(GATES_DIR)/reset/run.log; \
 	  test $$status -eq 0 && grep -q "^GATES RESET: PASS" $(GATES_DIR)/reset/run.log

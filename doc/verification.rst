@@ -431,6 +431,87 @@ every command ends with a status is shown as a rank of engine steps that only
 falls and as bounded loops, not as a liveness proof, because only safety
 engines are run.
 
+Gate-level
+----------
+
+``make gates`` synthesizes the top at 4 tables, 32 rows per way and 16
+overflow entries with the configuration of the unit layouts, then simulates
+the netlist in two simulators. ``gates-synth``, ``gates-sim`` and
+``gates-reset`` run the three steps alone, and the two simulations can take
+another netlist through ``GATES_NETLIST``.
+
+- Verilator runs the top-level tests random_lookup (seeds 1 and 2),
+  commit_midflight, latency, throughput, pcap_cases (seeds 1 and 2),
+  mapped_v4, ovf_not_duplicate, irq_status_level, cmd_fifo_full,
+  csr_readback, set_tuple_reuse and full_tie_order on the netlist. The
+  testbench, stimulus and scoreboard are those of ``make test``, so every
+  result is checked against the reference model as in RTL simulation. Only
+  the port checker is bound, because the unit checkers bind to modules that
+  the flattened netlist no longer has, and the tests that reach into the RTL
+  hierarchy are left out. The cell models are written by Yosys from the
+  Liberty functions, and every flop starts at a random value.
+- Icarus runs ``dv/tb/gates/chn_gates_reset_tb.sv`` with the platform's cell
+  models, so every flop and every RAM bit starts at X. After the third of
+  eight reset cycles the ready and valid outputs must be low. From the
+  release on, every control output must be 0 or 1 in every cycle, and so must
+  ``s_axil_bresp``, ``s_axil_rresp`` and ``s_axil_rdata`` while their valid is
+  high. The bench reads ID and STATE during the table initialization, and
+  ``s_hdr_tready`` must stay low for at least ROWS_PER_WAY cycles. Then it
+  reads the reset values of STATE, PARAMS, KICK_BOUND, EXC_ACTION,
+  IRQ_PENDING, IRQ_ENABLE, PKT_COUNT and OCCUPANCY.
+- The same bench then sends twelve headers four times: with both generations
+  empty, with two table rules and one overflow rule in the shadow generation
+  only, after their commit, and after the commit again with a sink that stalls
+  long enough to fill the result queue. The headers are IPv4 and IPv6 hits
+  and misses, IPv4 with options, and one header of each of the classes
+  truncated, not IP, non-first fragment, length mismatch and bad version.
+  The key and class of each header come from the header-parsing model, the
+  action from the reset value of EXC_ACTION, and the match from the three
+  rules by the matching and priority rules of the specification. Every result
+  word must equal the expected word with no X, must come exactly 28 cycles
+  after its header while the sink is ready, and must stay valid and stable
+  while the sink stalls. Every command must return an OK status with its tag,
+  and PKT_COUNT, MISS_COUNT and ``irq`` are checked at the end.
+
+Both checks were run on copies of the netlist with one planted fault each:
+
+=============================================  ==================================
+Fault in the copy                              Seen
+=============================================  ==================================
+Priority bit 6 of the first node of the        mapped_v4 and ovf_not_duplicate
+resolver's fourth level stuck at zero          failed in Verilator (priority 36
+                                               for 100) and the other twelve runs
+                                               passed. The reset bench failed on
+                                               eight results (36 for 100, 26 for
+                                               90)
+Asynchronous reset of bit 2 of the result      the reset bench failed on X in
+queue's read pointer tied off (Icarus only)    eleven results of the stalled
+                                               batch and in a MISS_COUNT read
+=============================================  ==================================
+
+The priority fault passed the other runs because no rule that they insert
+has bit 6 of its priority set. The random rules of random_lookup,
+commit_midflight and latency take priorities 0 to 15 and rule indices 0 to
+31, so the upper bits of both fields are never seen in their results.
+
+The last ``make BUILD=build_gates gates`` passed every step. It was run on
+the RTL before the tables took over the row-match flags from the forward
+unit, and has not been run since.
+
+==============================  ================================================
+Step                            Result
+==============================  ================================================
+Synthesis (``gates-synth``)     234,439 cells with 176 fakeregfile_128x64
+                                macros, 1,409 CPU-seconds, peak memory 2.95 GB,
+                                23 minutes
+Verilator (``gates-sim``)       all 14 runs passed, 41 minutes to verilate at
+                                a peak of 5.3 GB and 11 to compile the C++
+Icarus (``gates-reset``)        passed, 48 results checked, ``s_hdr_tready``
+                                high 35 cycles after the release, 182
+                                CPU-seconds at a peak of 2.5 GB
+Whole target                    5,357 CPU-seconds, 79 minutes
+==============================  ================================================
+
 Protocol models
 ---------------
 

@@ -75,7 +75,7 @@ make mutants   # the one-line faults of dv/mutants/mutants.tsv, each on a copy o
 make synth     # full default build through the OpenROAD flow's synthesis, timed at WC (outside CI)
 make model     # rumur models of the update protocol at the package's stage numbers
 make pnr UNIT=<module>  # one unit through the OpenROAD flow at WC and BC, with its report (outside CI)
-make gates     # a top-level test on the synthesized netlist and its reset from X (outside CI)
+make gates     # 14 top-level runs on the netlist at 4/32/16 and its reset from X (outside CI)
 ```
 
 The test command, which CI runs through `.ci/run`, is
@@ -193,9 +193,14 @@ The key extractor, update engine, command and status unit, overflow array
   (at 16 entries) and mask and hash (at 4 tables) were not laid out. The
   resolver was laid out with the port budgets counted from the clock port,
   before the change to the register clock.
-- `make gates` (a top-level test on the synthesized netlist at 4 tables,
-  32 rows and 16 entries, and its release from reset from X in Icarus) was
-  written but not yet run to the end here.
+- `make gates` (outside CI, about 90 CPU-minutes) last passed on the RTL
+  before the tables took over the row-match flags from the forward unit,
+  and has not been run since: 14 top-level runs on the netlist at 4 tables,
+  32 rows and 16 entries against the reference model, and the release from
+  reset from X in Icarus with 48 results checked. The random rules of
+  random_lookup, commit_midflight and latency use priorities 0 to 15 and rule
+  indices 0 to 31, so a stuck upper bit of either field passes those three
+  tests and is caught only by the others.
 - `make test-long` and `make coverage` are outside CI because of their CPU
   time. The fill, insert-rate and full 200,000-header campaign figures above
   are from the last full run of `make test-long` (78 CPU-minutes), made with

@@ -82,7 +82,8 @@ The test command, which CI runs through `.ci/run`, is
 `make lint elab test formal mutants model`, with `make -j` for `test` and `formal`
 so that the top-level tests and the proofs run side by side. `.ci/run` prints
 the CPU time of the whole run at the end. Its last clean-clone run took
-66.0 CPU-minutes (20.7 minutes on 8 cores), within the budget of 100.
+76.0 CPU-minutes (23.1 minutes on 8 cores beside a coverage run), within the
+budget of 100.
 
 The tests are the register header check (`make test-regs`), the parsing
 model's check against keys worked out by hand (`make test-model`), the

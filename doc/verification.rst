@@ -592,7 +592,7 @@ OpenROAD flow:
   coverage and runs their tests. It fails on any miss that the exclusion
   file does not explain, and its last run had none. Every line and branch
   point of the RTL was hit except two lines that run only at elaboration,
-  36,382 of the 36,538 toggle points were hit with the other 156 excluded,
+  36,318 of the 36,474 toggle points were hit with the other 156 excluded,
   and every cover statement was hit except the FIFO's full, pop and push in
   one cycle, which no FIFO of the block can reach.
 - ``make mutant-proofs``, the equivalence proofs of the mutant table.

@@ -112,7 +112,7 @@ Figures are cycle counts at the default size unless a size is given, from
 | Mutation campaign of at least 200,000 headers, no hang, class counts printed | 4 runs of 50,000 headers in 71,725 to 74,629 cycles each, every result checked, class counts of the model and of the results equal (mutation_campaign, make test-long) |
 | A resident rule is never missed during a move | 181,051 and 292,103 lookups of a rule that kick paths moved 4 and 6 times, 218 and 262 lookup reads at the edge a write of the same row is made, no miss (elephant_kicks at 4 tables and 32 rows, two seeds) |
 | Mutants (97 one-line faults) | 86 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent, by eqy or by an sby miter from reset (make mutant-proofs); M53 waived with its reason in the table, one of the four allowed; 18.2 CPU-minutes (make mutants) |
-| Coverage of the RTL, the top's interconnect and the test plan | every line and branch point hit but two that run only at elaboration; 36,382 of 36,538 toggle points hit and 156 excluded with their reasons; all 22 cover points of the test plan hit (make coverage, 64 CPU-minutes) |
+| Coverage of the RTL, the top's interconnect and the test plan | every line and branch point hit but two that run only at elaboration; 36,318 of 36,474 toggle points hit and 156 excluded with their reasons; all 22 cover points of the test plan hit (make coverage, 64 CPU-minutes) |
 | 600 MHz at the slow corner | met before placement, worst slack +372.7 ps (make synth, below); after layout met by admission, the result queue and the resolver, missed by the tuple table (make pnr, below) |
 | Formal proofs of the invariants | 8 proofs, every property unbounded by k-induction (make formal); see the test plan |
 | Update protocol models at the current stage map | both models pass, drain margin 5 cycles over the overflow check (make model) |
@@ -208,7 +208,7 @@ The key extractor, update engine, command and status unit, overflow array
   the table write register.
 - `make coverage` (64 CPU-minutes, outside CI) passes: every line and
   branch point of the RTL is hit except two lines of `chn_csr_counters.sv`
-  that run only at elaboration, 36,382 of 36,538 toggle points of the top's
+  that run only at elaboration, 36,318 of 36,474 toggle points of the top's
   ports and interconnect are hit and the other 156 are excluded, and every
   cover point of the test plan is hit. The exclusions in
   `dv/coverage/exclusions.txt` hold per line, so the lines of the result

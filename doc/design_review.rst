@@ -143,13 +143,16 @@ now proved.
        every way for same-row forwarding, about 87,000 flops at the default
        size, although the engine writes one entry a cycle over one shared bus.
      - medium
-     - One registered copy of the write command for the whole block and a
-       registered row-match flag per way (``chn_write_forward``). The RAM
-       wrapper is a plain 1R1W array. A lookup that reads a row in the cycle
-       the engine writes it sees the new row.
+     - One registered copy of the forwarded write for the whole block
+       (``chn_write_forward``). Each table matches its reads against its own
+       registered write and keeps the row-match flag of a way in one register
+       per macro column. The RAM wrapper is a plain 1R1W array. A lookup that
+       reads a row in the cycle the engine writes it sees the new row.
      - Top-level test ``elephant_kicks`` (lookups of a moving rule while
-       kick paths write its rows, with the forward unit's collision count
-       required above zero); flop count in ``make synth``.
+       kick paths write its rows, with the forward checker's count of
+       same-row lookups required above zero); flop count in ``make synth``,
+       which has not been run again since the tables took their own write
+       and flag registers.
    * - 15
      - Each tuple table registered the 1,360-bit bucket of both ways again
        after the macro's own output, and each table carried its own masked
@@ -209,9 +212,10 @@ now proved.
        synthesis the worst setup slack was -644 ps on ``wmask_in``, and the
        hold buffers needed on the same pins made detailed placement fail.
      - high
-     - Each table registers the write before its macros, and the forward
-       unit matches reads against the same delayed write, so every write is
-       made one edge later in issue order. 6,296 flops at the default size.
+     - Each table registers the write before its macros (6,296 flops at the
+       default size), so every write is made one edge later in issue order.
+       The table matches its reads against that same register, and the
+       forward unit registers the bus once in step with the tables.
      - ``make pnr UNIT=chn_tuple_table``; ``elephant_kicks`` (same-row reads
        at the edge a write is made, no miss).
    * - 21

@@ -24,6 +24,10 @@ of GROUPS to its minimum instead. Each file or group short of rows is drawn
 from its own pool, in which a control line is listed twice and a line that
 carries one of the INVARIANTS three times as often, so shuf picks those lines
 more often.
+
+Every branch of the file and line patterns of GROUPS, INVARIANTS and
+KEYWORD_TESTS must match at least one unit file and one candidate line, or the
+script stops before it draws or lists anything.
 """
 
 import argparse
@@ -53,8 +57,9 @@ GROUPS = {
 
 # lines that carry the invariants: files as a pattern, code as a pattern
 INVARIANTS = [
-    (r"chn_update_engine|chn_eng_", r"move_|clear_write|gen|shadow|drain"),
-    (r"chn_write_forward", r"hit_s19|row"),
+    (r"chn_update_engine|chn_eng_", r"move_|gen|shadow|drain"),
+    (r"chn_write_forward", r"write_en_q|eng_tbl_wr\.en"),
+    (r"chn_tuple_table", r"forward|write_row_q|key_replaced"),
     (r"chn_resolver", r"right_wins|prio|rule"),
     (r"chn_admission", r"credit"),
     (r"", r"\bgen\b|_gen|gen_s|\.gen\b"),
@@ -105,8 +110,8 @@ KEYWORD_TESTS = [
 
 SKIP_START = re.compile(
     r"^\s*(module|endmodule|import|localparam|parameter|typedef|input|output|inout|"
-    r"logic|genvar|function|endfunction|return|for|begin|end\b|endcase|default:\s*;|"
-    r"always|initial|/\*|\$error)")
+    r"logic|genvar|function|endfunction|return|for|begin|end|endcase|default:\s*;|"
+    r"always\w*|initial|/\*|\$error)(?![\w$])")
 DECLARATION = re.compile(r"^\s*[a-z]\w*_(t|e)\s+(\[|\w)|^\s*(row_t|word_t)\s")
 ASSIGNMENT = re.compile(r"^\s*(assign\s+)?([\w\.\[\]\+\-\*:' ]+?)\s*(<=|=|\|=|\^=)\s")
 IF_LINE = re.compile(r"^\s*(end\s+else\s+|else\s+)?if\s*\(")
@@ -302,6 +307,10 @@ def unit_files():
     return files
 
 
+def unit_of(path):
+    return os.path.splitext(os.path.basename(path))[0]
+
+
 def test_for(unit, line):
     if unit in EXTRACTOR_UNITS:
         return "ext_tb"
@@ -309,6 +318,54 @@ def test_for(unit, line):
         if re.search(pattern, split_comment(line)[0]):
             return test
     return UNIT_TESTS.get(unit, "random_lookup")
+
+
+# ---------------------------------------------------------------------------
+# PATTERN CHECK
+# ---------------------------------------------------------------------------
+def branches(pattern):
+    """Top-level alternatives of a pattern."""
+    parts = []
+    start = 0
+    depth = 0
+    escaped = False
+    for position, char in enumerate(pattern):
+        if escaped:
+            escaped = False
+        elif char == "\\":
+            escaped = True
+        elif char in "([":
+            depth += 1
+        elif char in ")]":
+            depth -= 1
+        elif char == "|" and depth == 0:
+            parts.append(pattern[start:position])
+            start = position + 1
+    return parts + [pattern[start:]]
+
+
+def check_patterns(rows):
+    """Stop on a branch of a file or line pattern that matches nothing."""
+    files = unit_files()
+    routed = [path for path in files if unit_of(path) not in EXTRACTOR_UNITS]
+    checks = [(f"group {name}", pattern, None, files) for name, (pattern, _) in GROUPS.items()]
+    checks += [("invariant", pattern, code, files) for pattern, code in INVARIANTS]
+    checks += [(f"test {test}", "", code, routed) for code, test in KEYWORD_TESTS]
+    for kind, files_pattern, code, scope in checks:
+        for branch in branches(files_pattern):
+            if not any(re.search(branch, path) for path in scope):
+                sys.exit(f"mutants_draw: {kind} file pattern {branch!r} matches no file of "
+                         f"{os.path.relpath(FILELIST, ROOT)}")
+        if code is None:
+            continue
+
+        paths = [path for path in scope if re.search(files_pattern, path)]
+        lines = [split_comment(row["old"])[0] for row in rows if row["file"] in paths]
+        named = ", ".join(paths) if files_pattern else "any unit file"
+        for branch in branches(code):
+            if not any(re.search(branch, line) for line in lines):
+                sys.exit(f"mutants_draw: {kind} pattern {branch!r} matches no candidate line "
+                         f"of {named}")
 
 
 # ---------------------------------------------------------------------------
@@ -436,6 +493,7 @@ def main():
             by_key[key] = row
             if (row["file"], str(row["line"])) not in taken:
                 pools[row["class"]].append(key)
+    check_patterns(list(by_key.values()))
 
     if args.list:
         for kind, keys in pools.items():
@@ -466,7 +524,7 @@ def main():
     for kind in ("control", "datapath"):
         for key in sorted(drawn[kind], key=lambda k: (k.split(":")[0], int(k.split(":")[1]))):
             row = by_key[key]
-            unit = os.path.splitext(os.path.basename(row["file"]))[0]
+            unit = unit_of(row["file"])
             new_rows.append([
                 f"M{next_id:02d}", row["file"], str(row["line"]), unit, kind, row["operator"],
                 row["old"], row["new"], test_for(unit, row["old"]), "",

@@ -40,18 +40,12 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_loa
 endif
 
 # TUPLE TABLE MACROS
-# Left free, the macro placer lines the 44 macros up along the die edges, and the port buffers
-# then find no site beside their pins. The macros are fenced into the middle of the 229 um die
-# that 28% utilization gives, which leaves a 20 um ring for the port buffers. They are spaced
-# 8 um apart with only 1 um of blockage, so the macro clock tree's leaf buffers find sites in
-# the channels between them. The fence also holds the logic that the macro placer clusters
-# with the macros, so it cannot be smaller.
+# Left to the macro placer, the 44 macros either lined the die edges, where the port buffers
+# found no site beside their pins, or found no legal solution inside a fence with channels wide
+# enough for the macro clock buffers. They are placed as a fixed grid in the middle of the die
+# instead, with a channel on the pin side of every macro and a ring of over 20 um for the ports.
 ifeq ($(UNIT),chn_tuple_table)
-export CORE_UTILIZATION = 28
-export MACRO_PLACE_HALO = 4 4
+export CORE_UTILIZATION    = 24
+export MACRO_PLACEMENT_TCL = $(CHN_ROOT)/syn/chn_tuple_table_macros.tcl
 export MACRO_BLOCKAGE_HALO = 1
-export RTLMP_FENCE_LX = 20
-export RTLMP_FENCE_LY = 20
-export RTLMP_FENCE_UX = 209
-export RTLMP_FENCE_UY = 209
 endif

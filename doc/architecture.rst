@@ -26,9 +26,9 @@ Unit                        Job
                             walk, L4 fields, exception class, 308-bit key
 ``chn_mask_hash``           Probe injection, per-table key mask, two H3
                             hashes per table, row addresses
-``chn_tuple_table``         Two ways of ``chn_ram_1r1w``, row match and
-                            write-forward merge, key compare and hit select
-                            per table
+``chn_tuple_table``         Two ways of ``chn_ram_1r1w``, masked key
+                            register, row match and write-forward merge, key
+                            compare and hit select per table
 ``chn_write_forward``       One registered copy of the engine's write command
                             for all tables
 ``chn_overflow``            Ternary compare of every entry and the best-hit
@@ -56,7 +56,8 @@ s1 - s16   key extractor       L2 and tags, L3 base and checks, three extension
                                steps, L4 fields, class, key
 s16 - s19  mask and hash       probe mux, AND mask, H3 XOR trees in two levels,
                                row index registered
-s19 - s21  tuple tables        macro read, forward merge, compare and select
+s19 - s21  tuple tables        key mask and forward compare, macro read, forward
+                               merge, compare and select
 s17 - s21  overflow            ternary compare, then the 64-to-1 tree
 s21 - s26  resolver            best hit over 17 sources
 s26 - s28  result              exception action, queue write and bypass read
@@ -79,10 +80,15 @@ default size the tables use 704 macros.
 
 The hash unit's row register drives the macro read address directly. The
 macro returns the row in the next cycle, about 218 ps after the clock, and
-the key compare, the forward merge, the generation check and the one-hot
-select of the hit finish in that cycle. The key travels as one shared
-register, and each table applies its own static mask beside the compare, so
-no table keeps a key copy or a full-row register of its own.
+the key compare, the generation check and the one-hot select of the hit
+finish in that cycle. The hash unit's key register of s19 is shared by all
+tables and crosses the block, so it gets a 600 ps input budget in the unit
+layout and must not reach the compare. Each table masks the key with its own
+mask and registers it on a lookup or probe read, so the compare starts at the
+macro output and at a register of the table. The mask is quasi-static. It
+changes only while its table is empty, so a key that was hashed under one
+mask and registered under the other cannot hit. No table keeps a full-row
+register.
 
 The overflow array compares all entries in s17 and reduces the 64 hits by
 two compare-and-select levels in each of s18, s19 and s20.
@@ -100,13 +106,34 @@ A lookup that reads a row in the cycle a write lands in it must see the new
 row, and the macro does not promise that. ``chn_write_forward`` registers the
 bus once in step with the tables and keeps one registered copy of every
 landing write for the whole block. Each table matches its reads of s19
-against its own registered write and registers the row-match flag of a way
-once for every macro column (44 flag flops a table at the default size), so
-each copy drives only the merge of that column's bits. The merge replaces
-the written bits of the read data in s20, but the key compare does not wait
-for it. The forwarded key is compared with the lookup key once per table,
-beside the RAM compares, and a slot whose key the write replaces takes that
-result.
+against its own registered write, which in s19 holds exactly the write that
+the merge of s20 forwards, and registers the row-match flag of a way once for
+every macro column, so each copy drives only the merge of that column's bits.
+The merge replaces the written bits of the read data in s20 and feeds only
+the selected entry and the probe response. Its masks are decoded from the
+table's own copy of the write fields, and only the entry data and the sync
+bits come from the forward unit's copy, which crosses the block.
+
+The compare and the hit take nothing from the merge or from the forward
+unit. Whatever they need of the forwarded write is found in s19 from the
+table's own write register and registered, and a slot whose key or whose bit
+of the header's generation the write replaces takes that result instead of
+the RAM's. The registers of a table for the key and the forwarding are listed
+below, with their flops at the default size.
+
+===========================  =====  ==========================================
+Register                     Flops  Content
+===========================  =====  ==========================================
+``key_s20``                  308    lookup key under the table's mask
+``forward_key_equal_s20``    1      forwarded key equals the masked key
+``key_replaced_s20``         8      the write replaces the slot's key
+``valid_replaced_s20``       8      the write replaces the slot's bit of the
+                                    header's generation
+``forward_valid_s20``        8      that bit as the write leaves it
+``forward_*_s20``            6      sync, slot, entry and generation enables
+                                    of the write, for the merge masks
+``forward_q``                44     row-match flag, one per way and column
+===========================  =====  ==========================================
 
 Update engine
 -------------

@@ -262,6 +262,36 @@ now proved.
        forward unit and tables from reset; not yet laid out.
      - ``make pnr UNIT=chn_tuple_table``; ``make formal``
        (``chn_fv_forward``).
+   * - 24
+     - Unit layout of one tuple table with the merge off the compare path:
+       the shared key and the forward unit's write copy still reached the
+       s20 compare, although both cross the block and have a 600 ps input
+       budget. The key went through the mask AND, and the copy through the
+       forwarded key compare, the key-replaced flags and the forwarded
+       generation bits. From ``hash_tbl_key_s20`` through the compare and the
+       slot select into the s21 registers the slack was -351 ps after
+       detailed placement with ideal clocks (TNS -95 ns), while the same
+       compare and select from the macro output had 220 ps to spare.
+     - high
+     - The hash unit sends its key register of s19 and drops its key
+       register of s20. Each table registers the key under its own mask on a
+       lookup or probe read, and from its own write register it finds in s19
+       the forwarded key compare, the key-replaced flag of each slot and the
+       forwarded bit of the header's generation with its replace flag, and
+       registers them. The merge takes its masks from a registered copy of
+       the write fields and only the entry data and sync bits from the
+       forward unit, and it feeds only the selected entry and the probe
+       response. A table has 344 more flops in unit synthesis (875 to
+       1,219), and the hash unit 308 fewer. In unit synthesis at WC before
+       placement the worst slack from the ``hash_tbl_key`` ports went from +330 ps to +518 ps, from
+       ``fwd_tbl_wr_s20`` from +330 ps to +741 ps, and no port reaches an
+       s21 register through the compare. The worst path of the unit is now
+       the forwarded key compare of s19 into its s20 register (+492 ps).
+       Not yet laid out.
+     - ``make formal`` (``chn_fv_forward``, which now also checks the exact
+       hit of the tracked slot); the table checker's assertions on the
+       masked key and on every slot's key compare; the top-level tests of
+       ``make test-top``. ``make pnr UNIT=chn_tuple_table`` not yet run.
 
 Cases worked through and found sound: cuckoo moves with the copy written
 before the source is overwritten and both ways read in one cycle with write

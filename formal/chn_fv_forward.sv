@@ -18,7 +18,7 @@ module chn_fv_forward
     input logic        [NUM_TABLES-1:0][     NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19,
     input logic                                                       hash_tbl_readback_way_s19,
     input logic        [           1:0]                               hash_tbl_readback_slot_s19,
-    input chn_key_t                                                   hash_tbl_key_s20,
+    input chn_key_t                                                   hash_tbl_key_s19,
     input chn_key_t                                                   hash_tbl_mask,
     // engine write bus
     input chn_tbl_wr_t                                                eng_tbl_wr,
@@ -63,7 +63,7 @@ module chn_fv_forward
       .hash_tbl_row_s19          (hash_tbl_row_s19[TABLE_INDEX]),
       .hash_tbl_readback_way_s19 (hash_tbl_readback_way_s19),
       .hash_tbl_readback_slot_s19(hash_tbl_readback_slot_s19),
-      .hash_tbl_key_s20          (hash_tbl_key_s20),
+      .hash_tbl_key_s19          (hash_tbl_key_s19),
       .hash_tbl_mask             (hash_tbl_mask),
       .eng_tbl_wr                (eng_tbl_wr),
       .eng_tbl_sync_bits         (eng_tbl_sync_bits[TABLE_INDEX]),
@@ -213,7 +213,6 @@ module chn_fv_forward
   assign read_s19 = hash_tbl_meta_s19.valid || hash_tbl_meta_s19.probe;
   assign track_read_s19 = read_s19
       && (hash_tbl_row_s19[TABLE_INDEX][track_way][ROW_BITS-1:0] == track_row);
-  assign key_s20 = hash_tbl_key_s20 & hash_tbl_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,6 +241,7 @@ module chn_fv_forward
 
   always_ff @(posedge clk) begin
     gen_s20 <= hash_tbl_meta_s19.gen;
+    key_s20 <= hash_tbl_key_s19 & hash_tbl_mask;
     old_s20 <= shadow_q;
     old_s21 <= old_s20;
     new_s21 <= shadow_q;
@@ -294,6 +294,15 @@ module chn_fv_forward
         assert (u_tuple_table.ram_wr_mask == '1);
       end
 
+      // Helper invariant: a write landing in the table is the forward unit's
+      // copy too, so the table's own forward compare of s19 sees the write
+      // that the merge of s20 takes from the copy.
+      if (u_tuple_table.write_en_q != '0) begin
+        assert (u_write_forward.write_en_q);
+        assert (u_tuple_table.write_q == u_write_forward.write_q);
+        assert (u_tuple_table.write_sync_bits_q == u_write_forward.write_sync_bits_q[TABLE_INDEX]);
+      end
+
       // A read returns the row with its own cycle's write applied, so after
       // a same-cycle write it returns the new entry.
       if (track_read_s20) begin
@@ -321,6 +330,12 @@ module chn_fv_forward
       end
       if (header_s21 && hit_expected_s21) begin
         assert (tbl_rsv_hit_s21.hit);
+      end
+
+      // The tracked slot hits exactly when its entry after the write matches.
+      if (header_s20) begin
+        assert (u_tuple_table.slot_hit_s20[{track_way, track_slot}]
+            == (shadow_q.valid[gen_s20] && (shadow_q.key == key_s20)));
       end
     end
   end

@@ -73,7 +73,7 @@ module chn_acl_top
   logic           [      NUM_TABLES-1:0][     NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19;
   logic                                                                hash_tbl_readback_way_s19;
   logic           [                 1:0]                               hash_tbl_readback_slot_s19;
-  chn_key_t                                                            hash_tbl_key_s20;
+  chn_key_t                                                            hash_tbl_key_s19;
   chn_key_t       [      NUM_TABLES-1:0]                               hash_tbl_mask;
 
   // write forwarding to tables
@@ -174,7 +174,7 @@ module chn_acl_top
       .hash_tbl_row_s19          (hash_tbl_row_s19),
       .hash_tbl_readback_way_s19 (hash_tbl_readback_way_s19),
       .hash_tbl_readback_slot_s19(hash_tbl_readback_slot_s19),
-      .hash_tbl_key_s20          (hash_tbl_key_s20),
+      .hash_tbl_key_s19          (hash_tbl_key_s19),
       .hash_tbl_mask             (hash_tbl_mask)
   );
 
@@ -206,7 +206,7 @@ module chn_acl_top
         .hash_tbl_row_s19          (hash_tbl_row_s19[table_index]),
         .hash_tbl_readback_way_s19 (hash_tbl_readback_way_s19),
         .hash_tbl_readback_slot_s19(hash_tbl_readback_slot_s19),
-        .hash_tbl_key_s20          (hash_tbl_key_s20),
+        .hash_tbl_key_s19          (hash_tbl_key_s19),
         .hash_tbl_mask             (hash_tbl_mask[table_index]),
         .eng_tbl_wr                (eng_tbl_wr),
         .eng_tbl_sync_bits         (eng_tbl_sync_bits[table_index]),

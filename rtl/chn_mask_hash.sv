@@ -25,7 +25,7 @@ module chn_mask_hash
     output logic       [NUM_TABLES-1:0][NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19,
     output logic                                                 hash_tbl_readback_way_s19,
     output logic       [           1:0]                          hash_tbl_readback_slot_s19,
-    output chn_key_t                                             hash_tbl_key_s20,
+    output chn_key_t                                             hash_tbl_key_s19,
     output chn_key_t   [NUM_TABLES-1:0]                          hash_tbl_mask
 );
 
@@ -46,7 +46,11 @@ module chn_mask_hash
   // ---------------------------------------------------------------------------
   // TABLE MASKS
   // ---------------------------------------------------------------------------
-  // A mask register reloads only when its descriptor changes (set-tuple).
+  // A mask register reloads only when its descriptor changes (set-tuple). The
+  // key leaves for the tables unmasked, and each table registers its own
+  // masked copy in s19. The engine changes a descriptor only while its table
+  // is empty, so a key in flight never meets a new mask in a table that could
+  // hit.
   chn_desc_t [NUM_TABLES-1:0] desc_q;
   chn_key_t  [NUM_TABLES-1:0] mask_q;
 
@@ -212,26 +216,12 @@ module chn_mask_hash
   end
 
   // ---------------------------------------------------------------------------
-  // S19 COMPARE KEY
-  // ---------------------------------------------------------------------------
-  // The key stays unmasked because each table applies its own mask at its
-  // s20 compare. The mask cannot change under a key in flight because the
-  // engine changes a descriptor only while its table is empty.
-  chn_key_t key_s20;
-
-  always_ff @(posedge clk) begin
-    if (meta_s19.valid || meta_s19.probe) begin
-      key_s20 <= key_s19;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // OUTPUTS
   // ---------------------------------------------------------------------------
   assign hash_tbl_meta_s19 = meta_s19;
   assign hash_tbl_readback_way_s19 = readback_way_s19;
   assign hash_tbl_readback_slot_s19 = readback_slot_s19;
-  assign hash_tbl_key_s20 = key_s20;
+  assign hash_tbl_key_s19 = key_s19;
   assign hash_tbl_mask = mask_q;
 
   for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_out

@@ -14,13 +14,15 @@ module chn_tuple_table
     input  logic           [     NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19,
     input  logic                                          hash_tbl_readback_way_s19,
     input  logic           [              1:0]            hash_tbl_readback_slot_s19,
-    input  chn_key_t                                      hash_tbl_key_s20,            // unmasked
+    input  chn_key_t                                      hash_tbl_key_s19,            // unmasked
     input  chn_key_t                                      hash_tbl_mask,
     // engine writes
     input  chn_tbl_wr_t                                   eng_tbl_wr,
     input  logic           [SLOTS_PER_ROW-1:0]            eng_tbl_sync_bits,
-    // write forwarding
+    // write forwarding; only the entry data is taken from the copy
+    /* verilator lint_off UNUSEDSIGNAL */
     input  chn_tbl_fwd_t                                  fwd_tbl_wr_s20,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [SLOTS_PER_ROW-1:0]            fwd_tbl_sync_bits_s20,
     // results
     output chn_hit_t                                      tbl_rsv_hit_s21,
@@ -260,6 +262,79 @@ module chn_tuple_table
   end
 
   // ---------------------------------------------------------------------------
+  // S19 KEY MASK AND FORWARD COMPARE
+  // ---------------------------------------------------------------------------
+  // The shared key and the forward unit's write copy cross the block, so
+  // neither may reach the s20 compare. The key is masked here, and everything
+  // the compare and the hit take from a forwarded write is derived from this
+  // table's own write register, which holds exactly that write in s19.
+  chn_key_t                     key_s19;
+  logic                         forward_key_equal_s19;
+  logic     [SLOTS_PER_ROW-1:0] key_replaced_s19;
+  logic     [SLOTS_PER_ROW-1:0] valid_replaced_s19;  // the header's generation bit
+  logic     [SLOTS_PER_ROW-1:0] forward_valid_s19;
+
+  assign key_s19 = hash_tbl_key_s19 & hash_tbl_mask;
+  assign forward_key_equal_s19 = (write_q.entry.key == key_s19);
+
+  always_comb begin
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      bucket_write_t forward;
+
+      forward = bucket_write(write_q, write_sync_bits_q[way*SLOTS_PER_BUCKET+:SLOTS_PER_BUCKET]);
+      for (int unsigned slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
+        key_replaced_s19[way*SLOTS_PER_BUCKET+slot] = forward_s19[way] && !write_q.sync
+            && (write_q.slot == slot[1:0]) && write_q.entry_en;
+        valid_replaced_s19[way*SLOTS_PER_BUCKET+slot] =
+            forward_s19[way] && forward.mask[slot].valid[hash_tbl_meta_s19.gen];
+        forward_valid_s19[way*SLOTS_PER_BUCKET+slot] =
+            forward.data[slot].valid[hash_tbl_meta_s19.gen];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // S20 KEY AND FORWARD REGISTERS
+  // ---------------------------------------------------------------------------
+  chn_key_t                     key_s20;
+  logic                         forward_key_equal_s20;
+  logic     [SLOTS_PER_ROW-1:0] key_replaced_s20;
+  logic     [SLOTS_PER_ROW-1:0] valid_replaced_s20;
+  logic     [SLOTS_PER_ROW-1:0] forward_valid_s20;
+  logic                         forward_sync_s20;
+  logic     [              1:0] forward_slot_s20;
+  logic                         forward_entry_en_s20;
+  logic     [     NUM_GENS-1:0] forward_valid_en_s20;
+
+  always_ff @(posedge clk) begin
+    if (ram_rd_en) begin
+      key_s20               <= key_s19;
+      forward_key_equal_s20 <= forward_key_equal_s19;
+      forward_valid_s20     <= forward_valid_s19;
+    end
+  end
+
+  // write fields for the merge masks
+  always_ff @(posedge clk) begin
+    if (forward_s19 != '0) begin
+      forward_sync_s20     <= write_q.sync;
+      forward_slot_s20     <= write_q.slot;
+      forward_entry_en_s20 <= write_q.entry_en;
+      forward_valid_en_s20 <= write_q.valid_en;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_replaced_s20   <= '0;
+      valid_replaced_s20 <= '0;
+    end else begin
+      key_replaced_s20   <= key_replaced_s19;
+      valid_replaced_s20 <= valid_replaced_s19;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // FORWARD FLAG REGISTERS
   // ---------------------------------------------------------------------------
   // The row-match flag of a way is registered once for every macro column,
@@ -326,14 +401,27 @@ module chn_tuple_table
   // ---------------------------------------------------------------------------
   // S20 WRITE MERGE
   // ---------------------------------------------------------------------------
-  chn_bucket_t [NUM_WAYS-1:0] bucket_s20;
+  // The merged row feeds the select data and the probe response only. Its
+  // masks are decoded from the table's own copy of the write fields, since
+  // the forward unit's fields would reach every merge mux from across the
+  // block, and only the entry data and sync bits come from that unit.
+  chn_tbl_fwd_t                forward_write_s20;
+  chn_bucket_t  [NUM_WAYS-1:0] bucket_s20;
+
+  assign forward_write_s20 = '{
+          sync: forward_sync_s20,
+          slot: forward_slot_s20,
+          entry_en: forward_entry_en_s20,
+          valid_en: forward_valid_en_s20,
+          entry: fwd_tbl_wr_s20.entry
+      };
 
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
       bucket_write_t forward;
       chn_bucket_t   merge;
 
-      forward = bucket_write(fwd_tbl_wr_s20,
+      forward = bucket_write(forward_write_s20,
                              fwd_tbl_sync_bits_s20[way*SLOTS_PER_BUCKET+:SLOTS_PER_BUCKET]);
       merge = forward.mask & forward_bits_s20[way];
       bucket_s20[way] = (ram_bucket_s20[way] & ~merge) | (forward.data & merge);
@@ -343,41 +431,28 @@ module chn_tuple_table
   // ---------------------------------------------------------------------------
   // S20 COMPARE AND SELECT
   // ---------------------------------------------------------------------------
-  // One key register in the hash unit serves every table, and the table's
-  // static mask is applied here. The mask AND sits beside the 218 ps macro
-  // read, so it costs no time, whereas a masked key register per table would
-  // cost 308 flops a table.
-  //
-  // The forwarded key is compared once, beside the RAM compares, and a slot
-  // whose key the forwarded write replaces takes that result. The merge then
-  // stays off the compare path, which starts at the macro output.
+  // A slot whose key, or whose bit of the header's generation, the forwarded
+  // write replaces takes the result registered in s19, so the compare and the
+  // hit start at the macro output or at a register of this table.
   //
   // Two identical copies of an entry can hit together while the engine moves
   // it, so the select is an AND-OR mux that tolerates more than one hit.
-  localparam int unsigned KEY_LOW = ENTRY_W - KEY_W;  // lowest key bit of a slot
-
-  chn_key_t                       key_s20;
-  logic                           forward_key_equal_s20;
-  logic       [SLOTS_PER_ROW-1:0] key_replaced_s20;
   logic       [SLOTS_PER_ROW-1:0] key_equal_s20;
+  logic       [SLOTS_PER_ROW-1:0] slot_valid_s20;
   logic       [SLOTS_PER_ROW-1:0] slot_hit_s20;
   logic       [SLOTS_PER_ROW-1:0] select_s20;
   chn_entry_t                     selected_entry_s20;
 
-  assign key_s20 = hash_tbl_key_s20 & hash_tbl_mask;
-  assign forward_key_equal_s20 = (fwd_tbl_wr_s20.entry.key == key_s20);
-
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
       for (int unsigned slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
-        key_replaced_s20[way*SLOTS_PER_BUCKET+slot] = forward_bits_s20[way][slot*ENTRY_W+KEY_LOW]
-            && !fwd_tbl_wr_s20.sync && (fwd_tbl_wr_s20.slot == slot[1:0])
-            && fwd_tbl_wr_s20.entry_en;
         key_equal_s20[way*SLOTS_PER_BUCKET+slot] = key_replaced_s20[way*SLOTS_PER_BUCKET+slot]
             ? forward_key_equal_s20 : (ram_bucket_s20[way][slot].key == key_s20);
+        slot_valid_s20[way*SLOTS_PER_BUCKET+slot] = valid_replaced_s20[way*SLOTS_PER_BUCKET+slot]
+            ? forward_valid_s20[way*SLOTS_PER_BUCKET+slot]
+            : ram_bucket_s20[way][slot].valid[meta_gen_s20];
         slot_hit_s20[way*SLOTS_PER_BUCKET+slot] = meta_valid_s20
-            && key_equal_s20[way*SLOTS_PER_BUCKET+slot]
-            && bucket_s20[way][slot].valid[meta_gen_s20];
+            && key_equal_s20[way*SLOTS_PER_BUCKET+slot] && slot_valid_s20[way*SLOTS_PER_BUCKET+slot];
       end
     end
   end

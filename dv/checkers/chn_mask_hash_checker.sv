@@ -9,6 +9,7 @@ module chn_mask_hash_checker
     input logic                                                 rst_n,
     input logic                                                 ext_meta_valid_s16,
     input logic                                                 ext_meta_probe_s16,
+    input chn_key_t                                             ext_key_s16,
     input logic                                                 eng_hash_probe_valid,
     input logic                                                 hash_eng_probe_ready,
     input chn_probe_t                                           eng_hash_probe,
@@ -16,7 +17,8 @@ module chn_mask_hash_checker
     input logic                                                 ovf_meta_probe_s17,
     input logic                                                 tbl_meta_valid_s19,
     input logic                                                 tbl_meta_probe_s19,
-    input logic       [NUM_TABLES-1:0][NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19
+    input logic       [NUM_TABLES-1:0][NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19,
+    input chn_key_t                                             hash_tbl_key_s19
 );
 
   logic probe_accept_s16;
@@ -67,6 +69,22 @@ module chn_mask_hash_checker
   else $error("row probe of row %0d past the table", eng_hash_probe.row);
 
   // ---------------------------------------------------------------------------
+  // KEY
+  // ---------------------------------------------------------------------------
+  // The tables mask and register the key of s19 themselves, so it must be the
+  // unmasked key that its slot took in s16.
+  chn_key_t slot_key_s16;
+
+  assign slot_key_s16 = ext_meta_valid_s16 ? ext_key_s16 : eng_hash_probe.key;
+
+  a_key_of_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbl_meta_valid_s19 || tbl_meta_probe_s19 |-> hash_tbl_key_s19 == $past(
+      slot_key_s16, 3
+  ))
+  else $error("key at s19 differs from the key its slot took at s16");
+
+  // ---------------------------------------------------------------------------
   // ROWS
   // ---------------------------------------------------------------------------
   for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_table
@@ -95,6 +113,7 @@ bind chn_mask_hash chn_mask_hash_checker #(
     .rst_n               (rst_n),
     .ext_meta_valid_s16  (ext_hash_meta_s16.valid),
     .ext_meta_probe_s16  (ext_hash_meta_s16.probe),
+    .ext_key_s16         (ext_hash_key_s16),
     .eng_hash_probe_valid(eng_hash_probe_valid),
     .hash_eng_probe_ready(hash_eng_probe_ready),
     .eng_hash_probe      (eng_hash_probe),
@@ -102,5 +121,6 @@ bind chn_mask_hash chn_mask_hash_checker #(
     .ovf_meta_probe_s17  (hash_ovf_meta_s17.probe),
     .tbl_meta_valid_s19  (hash_tbl_meta_s19.valid),
     .tbl_meta_probe_s19  (hash_tbl_meta_s19.probe),
-    .hash_tbl_row_s19    (hash_tbl_row_s19)
+    .hash_tbl_row_s19    (hash_tbl_row_s19),
+    .hash_tbl_key_s19    (hash_tbl_key_s19)
 );

@@ -10,11 +10,14 @@ module chn_tuple_table_checker
     input logic                                              meta_valid_s19,
     input logic                                              meta_probe_s19,
     input logic           [     NUM_WAYS-1:0][    ROW_W-1:0] row_s19,
+    input chn_key_t                                          key_s19,
+    input chn_key_t                                          mask,
     input chn_tbl_wr_t                                       eng_tbl_wr,
     input logic           [SLOTS_PER_ROW-1:0]                eng_tbl_sync_bits,
     input logic                                              tbl_init_done,
     input logic                                              meta_valid_s20,
     input logic                                              meta_probe_s20,
+    input logic           [SLOTS_PER_ROW-1:0]                key_equal_s20,
     input logic           [SLOTS_PER_ROW-1:0]                slot_hit_s20,
     input logic           [     NUM_WAYS-1:0][RAM_ROW_W-1:0] forward_bits_s20,
     input chn_bucket_t    [     NUM_WAYS-1:0]                bucket_s20,
@@ -51,6 +54,16 @@ module chn_tuple_table_checker
           && bucket_s20[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET].rule
              == selected_entry_s20.rule;
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // LOOKUP KEY
+  // ---------------------------------------------------------------------------
+  // The key that a read of s19 must be compared with in s20
+  chn_key_t expected_key_s20;
+
+  always_ff @(posedge clk) begin
+    expected_key_s20 <= key_s19 & mask;
   end
 
   // ---------------------------------------------------------------------------
@@ -192,6 +205,12 @@ module chn_tuple_table_checker
       );
   end
 
+  // The table's own masked key register holds the key of the read.
+  a_key_is_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meta_valid_s20 || meta_probe_s20 |-> key_s20 == expected_key_s20)
+  else $error("table %0d: masked key register differs from the key of the read", TABLE_INDEX);
+
   // The probe response and the header hit carry the read of s20.
   chn_entry_t readback_s20;
 
@@ -216,20 +235,37 @@ module chn_tuple_table_checker
       a_probe_key_compare_is_read :
       assert property (@(posedge clk) disable iff (!rst_n)
           meta_probe_s20 |=> tbl_eng_rsp_s21.key_equal[way][slot] == $past(
-          bucket_s20[way][slot].key == key_s20
+          bucket_s20[way][slot].key == expected_key_s20
       ))
       else $error("table %0d: probe key compare differs from the row read", TABLE_INDEX);
+
+      // The compare takes the forwarded key from the table's own write
+      // register, the merged row from the forward unit's copy.
+      a_key_compare_is_read :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          meta_valid_s20 || meta_probe_s20
+          |-> key_equal_s20[way*SLOTS_PER_BUCKET+slot]
+              == (bucket_s20[way][slot].key == expected_key_s20))
+      else
+        $error(
+            "table %0d way %0d slot %0d: key compare differs from the row read%s",
+            TABLE_INDEX,
+            way,
+            slot,
+            written_s20[way] ? " in its write cycle" : ""
+        );
 
       a_slot_hit_is_read :
       assert property (@(posedge clk) disable iff (!rst_n)
           meta_valid_s20
           |-> slot_hit_s20[way*SLOTS_PER_BUCKET+slot]
-              == (bucket_s20[way][slot].key == key_s20 && bucket_s20[way][slot].valid[meta_gen_s20]))
+              == (bucket_s20[way][slot].key == expected_key_s20
+                  && bucket_s20[way][slot].valid[meta_gen_s20]))
       else $error("table %0d: slot hit differs from the compare of the row read", TABLE_INDEX);
 
       a_header_hits_new_row :
       assert property (@(posedge clk) disable iff (!rst_n)
-          meta_valid_s20 && shadow[way][read_row_s20[way]][slot].key == key_s20
+          meta_valid_s20 && shadow[way][read_row_s20[way]][slot].key == expected_key_s20
           && shadow[way][read_row_s20[way]][slot].valid[meta_gen_s20]
           |=> tbl_rsv_hit_s21.hit)
       else $error("table %0d: header missed an entry of the row after the write", TABLE_INDEX);
@@ -296,11 +332,14 @@ bind chn_tuple_table chn_tuple_table_checker #(
     .meta_valid_s19    (hash_tbl_meta_s19.valid),
     .meta_probe_s19    (hash_tbl_meta_s19.probe),
     .row_s19           (hash_tbl_row_s19),
+    .key_s19           (hash_tbl_key_s19),
+    .mask              (hash_tbl_mask),
     .eng_tbl_wr        (eng_tbl_wr),
     .eng_tbl_sync_bits (eng_tbl_sync_bits),
     .tbl_init_done     (tbl_init_done),
     .meta_valid_s20    (meta_valid_s20),
     .meta_probe_s20    (meta_probe_s20),
+    .key_equal_s20     (key_equal_s20),
     .slot_hit_s20      (slot_hit_s20),
     .forward_bits_s20  (forward_bits_s20),
     .bucket_s20        (bucket_s20),

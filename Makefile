@@ -8,8 +8,10 @@ SIM_F := rtl/sim_models.f
 VERILATOR := verilator
 # The C++ of the simulations is compiled at -O1 instead of Verilator's -Os, which took a
 # third less compile time and a quarter less run time on the top-level bench.
-VFLAGS := --binary --timing --assert -O2 -Wall -Wno-fatal -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1 \
-	$(VCOVERAGE)
+VFLAGS := --binary --timing --assert -O2 -Wall -Wno-fatal -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1
+# The extractor, engine and top benches of make test are built with line, branch and cover-point
+# coverage, and every run writes its data beside its log. VCOVERAGE= builds them without.
+VCOVERAGE := --coverage-line --coverage-user dv/coverage/code.vlt
 export TMPDIR := /tmp
 
 MODEL_SRC := dv/model/chn_ref_parse_pkg.sv dv/model/chn_frame_pkg.sv dv/model/chn_pcap_pkg.sv
@@ -53,7 +55,7 @@ TOP_LONG_TESTS ?= $(addprefix $(TOP_SIZE):,fill_target:1 insert_rate_target:1 \
 ENG_SIZES ?= 4/32/16 16/128/64
 
 .PHONY: all lint elab synth pnr formal test test-ext test-eng test-top test-model test-regs test-pcap mutants \
-	mutant-proofs model clean test-long coverage coverage-code coverage-toggle
+	mutant-proofs model clean test-long coverage coverage-check coverage-toggle FORCE
 
 all: lint elab test
 
@@ -195,38 +197,59 @@ $(BUILD)/formal/%.done: formal/%.sby $(wildcard formal/*.sv) $(shell cat $(RTL_F
 	touch $@
 
 # TESTS
+# The benches are built again when the coverage options change, since make does not see options.
+VCOVERAGE_STAMP := $(BUILD)/coverage_options.txt
+COVERAGE_DEPS := $(VCOVERAGE_STAMP) $(filter %.vlt,$(VCOVERAGE))
+# The engine bench ends through exit(), so a coverage build takes a C++ file that writes the data
+# at exit.
+ENG_EXIT := $(if $(VCOVERAGE),dv/coverage/chn_coverage_exit.cpp)
+
+$(VCOVERAGE_STAMP): FORCE
+	@mkdir -p $(@D)
+	@echo '$(VCOVERAGE)' | cmp -s - $@ || echo '$(VCOVERAGE)' > $@
+
+FORCE:
+
 $(BUILD)/model_check/Vchn_ref_parse_check: $(MODEL_SRC) dv/tb/ext/chn_ext_cases_pkg.sv dv/tb/ext/chn_ref_parse_check.sv
 	mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) --top-module chn_ref_parse_check --Mdir $(@D) $^
 
-$(BUILD)/ext_tb/Vchn_ext_tb: $(EXT_RTL) $(MODEL_SRC) $(EXT_TB) dv/checkers/chn_key_extract_checker.sv
+$(BUILD)/ext_tb/Vchn_ext_tb: $(EXT_RTL) $(MODEL_SRC) $(EXT_TB) dv/checkers/chn_key_extract_checker.sv \
+	$(COVERAGE_DEPS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --top-module chn_ext_tb --Mdir $(@D) $^
+	$(VERILATOR) $(VFLAGS) $(VCOVERAGE) --top-module chn_ext_tb --Mdir $(@D) $(filter %.sv,$^)
 
-$(BUILD)/eng_tb_%/Vchn_eng_tb: $(ENG_RTL) $(ENG_TB) dv/checkers/chn_update_engine_checker.sv
+$(BUILD)/eng_tb_%/Vchn_eng_tb: $(ENG_RTL) $(ENG_TB) dv/checkers/chn_update_engine_checker.sv $(ENG_EXIT) \
+	$(COVERAGE_DEPS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) $(ENG_VCOVERAGE) --timescale 1ns/1ps --top-module chn_eng_tb \
+	$(VERILATOR) $(VFLAGS) $(VCOVERAGE) $(abspath $(ENG_EXIT)) --timescale 1ns/1ps --top-module chn_eng_tb \
 	  -GNUM_TABLES=$(word 1,$(subst _, ,$*)) -GROWS_PER_WAY=$(word 2,$(subst _, ,$*)) \
 	  -GOVERFLOW_ENTRIES=$(word 3,$(subst _, ,$*)) \
-	  --Mdir $(@D) $^
+	  --Mdir $(@D) $(filter %.sv,$^)
 
-$(BUILD)/top_tb_%/Vchn_tb_top: $(TOP_DEPS)
+$(BUILD)/top_tb_%/Vchn_tb_top: $(TOP_DEPS) $(COVERAGE_DEPS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) --timescale 1ns/1ps --top-module chn_tb_top -Idv/tb/top \
+	$(VERILATOR) $(VFLAGS) $(VCOVERAGE) --timescale 1ns/1ps --top-module chn_tb_top -Idv/tb/top \
 	  -GNUM_TABLES=$(word 1,$(subst _, ,$*)) -GROWS_PER_WAY=$(word 2,$(subst _, ,$*)) \
 	  -GOVERFLOW_ENTRIES=$(word 3,$(subst _, ,$*)) \
 	  --Mdir $(@D) -f $(RTL_F) -f $(SIM_F) $(wildcard dv/checkers/*.sv) $(MODEL_SRC) $(TOP_TB)
 
-# one log per size:test:seed run, so that make -j runs them side by side
+# One log per run, so that make -j runs them side by side. Every run first deletes its log and
+# data file, so that the data of an earlier build never stands in for a run that failed, and a
+# coverage build must leave its data beside the log.
 .SECONDEXPANSION:
 comma := ,
 top_logs = $(foreach run,$(1),$(BUILD)/top_runs/$(subst :,.,$(run)).log)
 TOP_LOGS := $(call top_logs,$(TOP_TESTS))
-# a coverage build writes its data beside the log
+EXT_LOGS := $(foreach seed,$(SEEDS),$(BUILD)/ext_runs/$(seed).log)
+ENG_LOGS := $(foreach size,$(subst /,_,$(ENG_SIZES)),$(foreach seed,$(SEEDS),\
+	$(BUILD)/eng_runs/$(size).$(seed).log))
 coverage_file = $(if $(VCOVERAGE),+verilator+coverage+file+$(1))
+coverage_written = $(if $(VCOVERAGE),test -s $(1) || { echo "no coverage data from $@.tmp"; exit 1; };)
 
 $(BUILD)/top_runs/%.log: $(BUILD)/top_tb_$$(word 1,$$(subst ., ,$$*))/Vchn_tb_top
 	@mkdir -p $(@D)
+	@rm -f $@ $(@:.log=.dat)
 	@name=$(word 2,$(subst ., ,$*)); seed=$(word 3,$(subst ., ,$*)); \
 	  $< +TEST=$$name +SEED=$$seed $(addprefix +,$(subst $(comma), ,$(word 4,$(subst ., ,$*)))) \
 	  +verilator+rand+reset+2 +verilator+seed+$$seed $(call coverage_file,$(@:.log=.dat)) \
@@ -234,7 +257,28 @@ $(BUILD)/top_runs/%.log: $(BUILD)/top_tb_$$(word 1,$$(subst ., ,$$*))/Vchn_tb_to
 	  status=$$?; grep -h "^TEST \|(figure)" $@.tmp; \
 	  if [ $$status -ne 0 ] || ! grep -q "^TEST $$name: PASS" $@.tmp; then \
 	    echo "top test $$name seed $$seed ($(word 1,$(subst ., ,$*))) failed, log $@.tmp"; exit 1; \
-	  fi; mv $@.tmp $@
+	  fi; $(call coverage_written,$(@:.log=.dat)) mv $@.tmp $@
+
+$(BUILD)/ext_runs/%.log: $(BUILD)/ext_tb/Vchn_ext_tb
+	@mkdir -p $(@D)
+	@rm -f $@ $(@:.log=.dat)
+	@$< +verilator+rand+reset+2 +verilator+seed+$* +SEED=$* $(call coverage_file,$(@:.log=.dat)) \
+	  > $@.tmp 2>&1; \
+	  status=$$?; grep -h "^ext_tb: " $@.tmp; \
+	  if [ $$status -ne 0 ] || ! grep -q "^ext_tb: [0-9]* passed, 0 failed" $@.tmp; then \
+	    echo "extractor testbench seed $* failed, log $@.tmp"; exit 1; \
+	  fi; $(call coverage_written,$(@:.log=.dat)) mv $@.tmp $@
+
+$(BUILD)/eng_runs/%.log: $(BUILD)/eng_tb_$$(word 1,$$(subst ., ,$$*))/Vchn_eng_tb
+	@mkdir -p $(@D)
+	@rm -f $@ $(@:.log=.dat)
+	@seed=$(word 2,$(subst ., ,$*)); \
+	  $< +TEST=all +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
+	  $(call coverage_file,$(@:.log=.dat)) > $@.tmp 2>&1; \
+	  status=$$?; grep -h "^eng_tb: " $@.tmp; \
+	  if [ $$status -ne 0 ] || ! grep -q "^eng_tb: [1-9][0-9]* passed, 0 failed" $@.tmp; then \
+	    echo "engine testbench $(word 1,$(subst ., ,$*)) seed $$seed failed, log $@.tmp"; exit 1; \
+	  fi; $(call coverage_written,$(@:.log=.dat)) mv $@.tmp $@
 
 test-top: $(TOP_LOGS)
 
@@ -243,17 +287,9 @@ test-long: $(call top_logs,$(TOP_LONG_TESTS))
 test-model: $(BUILD)/model_check/Vchn_ref_parse_check
 	$<
 
-test-ext: $(BUILD)/ext_tb/Vchn_ext_tb
-	for seed in $(SEEDS); do $< +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed \
-	  $(call coverage_file,$(<D)/seed$$seed.dat) || exit 1; done
+test-ext: $(EXT_LOGS)
 
-ENG_BINS := $(foreach size,$(ENG_SIZES),$(BUILD)/eng_tb_$(subst /,_,$(size))/Vchn_eng_tb)
-
-test-eng: $(ENG_BINS)
-	for bin in $(ENG_BINS); do for seed in $(SEEDS); do \
-	  $$bin +TEST=all +SEED=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    $(call coverage_file,$$(dirname $$bin)/seed$$seed.dat) || exit 1; \
-	done; done
+test-eng: $(ENG_LOGS)
 
 # REGISTER HEADER AGAINST THE PACKAGE
 # Every object-like CHN_ACL_ macro of the header is printed by a C program and
@@ -296,23 +332,32 @@ test-pcap: $(BUILD)/pcap_dump/Vchn_pcap_dump
 	diff -rq -x make_captures.py -x __pycache__ $(PCAP_CASES) $(BUILD)/pcap_regen
 	python3 scripts/tshark_check.py --cases $(PCAP_CASES) --dump $< --work $(BUILD)/pcap_check
 
-# COVERAGE (outside CI)
-# The benches of make test are built again in folders of their own and run the tests of make
-# test. Line, branch and cover-point coverage is taken at every size. Toggle coverage is taken
-# on the top's ports and interconnect at the default size only, since the control file turns
-# it off in every other file. The engine bench ends through exit(), so its build takes a C++
-# file that writes the coverage data at exit.
+# COVERAGE
+# coverage-check merges the data that the runs of make test left beside their logs and checks
+# lines, branches and cover points against the exclusions. A run whose log is out of date is run
+# again first, so the data are always those of the current benches. make coverage (outside CI)
+# adds toggle coverage of the top's ports and interconnect from a second top bench at the default
+# size, whose control file turns toggle coverage off in every file but the top.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_MAKE := $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 COVERAGE_TOP := $(filter $(TOP_SIZE):%,$(TOP_TESTS))
-COVERAGE_DATA := $(foreach seed,$(SEEDS),$(COVERAGE_DIR)/code/ext_tb/seed$(seed).dat \
-	  $(foreach size,$(ENG_SIZES),$(COVERAGE_DIR)/code/eng_tb_$(subst /,_,$(size))/seed$(seed).dat)) \
-	$(patsubst $(BUILD)/%.log,$(COVERAGE_DIR)/code/%.dat,$(TOP_LOGS)) \
-	$(patsubst $(BUILD)/%.log,$(COVERAGE_DIR)/toggle/%.dat,$(call top_logs,$(COVERAGE_TOP)))
+CODE_DATA := $(patsubst %.log,%.dat,$(EXT_LOGS) $(ENG_LOGS) $(TOP_LOGS))
+TOGGLE_DATA := $(patsubst $(BUILD)/%.log,$(COVERAGE_DIR)/toggle/%.dat,$(call top_logs,$(COVERAGE_TOP)))
+COVERAGE_REPORT := python3 scripts/coverage_report.py --rtl $(RTL_F) --exclusions dv/coverage/exclusions.txt
 
-coverage-code:
-	$(COVERAGE_MAKE) BUILD=$(COVERAGE_DIR)/code VCOVERAGE="--coverage-line --coverage-user" \
-	  ENG_VCOVERAGE=$(abspath dv/coverage/chn_coverage_exit.cpp) test-ext test-eng test-top
+# $(call coverage_merge,data files,merged file)
+define coverage_merge
+	@missing=0; for file in $(1); do \
+	  test -s $$file || { echo "missing coverage data $$file"; missing=1; }; \
+	done; test $$missing -eq 0
+	@mkdir -p $(dir $(2))
+	verilator_coverage --write $(2) $(1)
+endef
+
+coverage-check: $(EXT_LOGS) $(ENG_LOGS) $(TOP_LOGS)
+	@test -n "$(VCOVERAGE)" || { echo "coverage-check needs the coverage build (VCOVERAGE)"; exit 1; }
+	$(call coverage_merge,$(CODE_DATA),$(COVERAGE_DIR)/check.dat)
+	$(COVERAGE_REPORT) --data $(COVERAGE_DIR)/check.dat --output $(COVERAGE_DIR)/check.txt
 
 $(COVERAGE_DIR)/toggle.vlt: $(RTL_F)
 	mkdir -p $(@D)
@@ -325,10 +370,10 @@ coverage-toggle: $(COVERAGE_DIR)/toggle.vlt
 	$(COVERAGE_MAKE) BUILD=$(COVERAGE_DIR)/toggle TOP_TESTS="$(COVERAGE_TOP)" \
 	  VCOVERAGE="--coverage-toggle --coverage-max-width 65536 $(abspath $<)" test-top
 
-coverage: coverage-code coverage-toggle
-	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DATA)
-	python3 scripts/coverage_report.py --data $(COVERAGE_DIR)/merged.dat --rtl $(RTL_F) \
-	  --exclusions dv/coverage/exclusions.txt --output $(COVERAGE_DIR)/report.txt
+coverage: $(EXT_LOGS) $(ENG_LOGS) $(TOP_LOGS) coverage-toggle
+	@test -n "$(VCOVERAGE)" || { echo "make coverage needs the coverage build (VCOVERAGE)"; exit 1; }
+	$(call coverage_merge,$(CODE_DATA) $(TOGGLE_DATA),$(COVERAGE_DIR)/merged.dat)
+	$(COVERAGE_REPORT) --data $(COVERAGE_DIR)/merged.dat --toggle --output $(COVERAGE_DIR)/report.txt
 
 # MUTANTS (deliberate test bugs, each applied to a copy of the RTL)
 mutants:

@@ -290,11 +290,84 @@ make target whose run the figure comes from.
      - 4 x 50,000 headers in 71,725 to 74,629 cycles a run, every result
        checked, class counts of model and results equal
 
+Coverage
+--------
+
+The extractor, engine and top-level benches of ``make test`` are built with
+Verilator's ``--coverage-line``, which gives line and branch points, and
+``--coverage-user``, which gives the cover statements and covergroups. The
+control file ``dv/coverage/code.vlt`` leaves the testbench files and the RAM
+model out of line coverage. Every run writes its coverage data beside its log,
+so the coverage comes from the same runs that check the results.
+
+``make coverage-check`` runs in CI after ``make test``. It merges the data
+files of exactly the runs of ``make test`` and checks them with
+``scripts/coverage_report.py``, which counts a line or branch point of the RTL
+as hit when any instance at any size reached it. The check fails on:
+
+- a data file that is missing,
+- a line, branch or cover point that was never hit and is not excluded,
+- a cover point of the test plan (see Cover points) that is missing or was
+  never hit,
+- an exclusion that matches no point, or that matches a point that was hit.
+
+A run deletes its log and data file before it starts and keeps the log only
+when it passed, and a log older than its bench is run again before the merge.
+Data from an earlier build therefore never stand in for a run that did not
+happen.
+
+``make coverage`` (outside CI) adds toggle coverage of the top's ports and
+interconnect. It builds the top bench again at the default size with toggle
+coverage of ``rtl/chn_acl_top.sv`` only, runs the 29 default-size runs of
+``make test`` on it and checks the toggles together with the data of
+``make test``.
+
+``dv/coverage/exclusions.txt`` names every point it waives, each with its
+reason. A line or branch point is named by file, line and Verilator's point
+kind (block, if, else), a toggle by file, line, signal and bit range
+(``m_res_tdata[49:48]``), and a cover statement of a checker by its name. A
+cover point of the test plan cannot be waived. The waived points are:
+
+- the two lines of ``counters_built()`` in ``chn_csr_counters.sv``, which runs
+  only at elaboration,
+- the checker cover statement ``c_full_pop_push``, since no FIFO of the block
+  takes a push while full,
+- the toggles of bit 7 of the row in the hash rows, probe responses and status
+  word, which stays zero below 256 rows, of ``s_axil_rresp`` (always OKAY), of
+  the probe bit between extractor and hash, of EXC_ACTION bits 1:0, and of
+  some reserved bits of the result word and some bit 11s of the occupancy
+  words.
+
+Verilator counts the change from a flop's random start value as a toggle, so
+a constant bit that started at 1 in some run counts as toggled. The last two
+groups therefore name only the bits that started at 0 in every run at the
+seeds of ``make test`` (4 of the 22 reserved bits and 4 of the 16 bit 11s). A
+change of tests, seeds or flops can move a bit from one group to the other,
+and ``make coverage`` then fails until the file is brought up to date.
+
+The last runs on the current RTL passed with these figures:
+
+========================  ===================  ======  ======  ========
+Points                    Target               Hit     Total   Excluded
+========================  ===================  ======  ======  ========
+Line                      make coverage-check  321     323     2
+Branch                    make coverage-check  412     412     0
+Checker cover statements  make coverage-check  7       8       1
+Test-plan cover points    make coverage-check  22      22      0
+Toggle                    make coverage        36,318  36,474  156
+========================  ===================  ======  ======  ========
+
+The test-plan cover point hit least often was ``c_moved_rule_delete``, twice.
+With the coverage build, ``make test`` took 49.0 CPU-minutes against 45.6
+without it, on the same sources and tests. ``make coverage-check`` took
+1.6 CPU-seconds after ``make test``, and ``make coverage`` 17.7 CPU-minutes
+after it for the toggle bench and its runs.
+
 Cover points
 ------------
 
-Every cover point below is a cover statement that ``make coverage`` collects
-with Verilator's ``--coverage-user``. Most of them live in the top testbench's
+Every cover point below is a cover statement that the top-level runs of
+``make test`` collect. Most of them live in the top testbench's
 interface (``dv/tb/top/chn_tb_if.sv``). A test or scoreboard counts the event
 there when it happens and a cover property takes every change of the count,
 or the test samples a covergroup with the class, action, operator or carry of
@@ -306,7 +379,7 @@ run does not reach it.
 prints each with its hits, every bin of a covergroup on a line of its own. It
 fails when a statement is missing from the data or was never hit. The other
 cover properties of the bound checkers follow in the same report and fail it
-when never hit, unless the exclusion file gives the reason.
+when never hit, unless the exclusion file waives them by name.
 
 .. list-table::
    :header-rows: 1
@@ -581,20 +654,16 @@ rows and 16 overflow entries.
 Outside CI
 ----------
 
-CI runs ``make lint elab test formal mutants model`` and prints the CPU time
-of the whole run, which must stay within 100 CPU-minutes. The targets below
-are run by hand, either for their CPU time or because they need the
-OpenROAD flow:
+CI runs ``make lint elab test coverage-check formal mutants model`` and prints
+the CPU time of the whole run, which must stay within 100 CPU-minutes. The
+targets below are run by hand, either for their CPU time or because they need
+the OpenROAD flow:
 
 - ``make test-long``, the 25 runs above. Its last full run took 78
   CPU-minutes: 34 to build the five testbenches and 44 to run the tests.
-- ``make coverage``, which builds the benches of ``make test`` again with
-  coverage and runs their tests. It fails on any miss that the exclusion
-  file does not explain, and its last run had none. Every line and branch
-  point of the RTL was hit except two lines that run only at elaboration,
-  36,318 of the 36,474 toggle points were hit with the other 156 excluded,
-  and every cover statement was hit except the FIFO's full, pop and push in
-  one cycle, which no FIFO of the block can reach.
+- ``make coverage``, the toggle coverage described under Coverage, which
+  takes the line, branch and cover-point data of ``make test`` instead of
+  building the benches twice.
 - ``make mutant-proofs``, the equivalence proofs of the mutant table.
 - ``make synth``, ``make pnr`` and ``make gates`` in the OpenROAD flow.
 

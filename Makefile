@@ -127,7 +127,7 @@ GATES_PARAMS := NUM_TABLES=$(word 1,$(GATES_SIZE)) ROWS_PER_WAY=$(word 2,$(GATES
 	OVERFLOW_ENTRIES=$(word 3,$(GATES_SIZE))
 GATES_TIME := $(GATES_DIR)/synth/time.txt
 
-.PHONY: gates gates-synth gates-sim gates-reset
+.PHONY: gates gates-synth gates-sim gates-reset gates-faults
 
 gates:
 	$(MAKE) --no-print-directory gates-synth
@@ -182,6 +182,33 @@ gates-reset:
 	vvp -n $(GATES_DIR)/reset/chn_gates_reset_tb.vvp > $(GATES_DIR)/reset/run.log 2>&1; status=$$?; \
 	  grep -h "^ERROR\|^GATES RESET" $(GATES_DIR)/reset/run.log; \
 	  test $$status -eq 0 && grep -q "^GATES RESET: PASS" $(GATES_DIR)/reset/run.log
+
+# Deliberate test bugs. Each copy of the netlist holds one bit of the result word at zero at the
+# port, the top bit of the priority field (29) or of the rule index (13). gates-sim must build
+# the copy and then fail a test on it, and a copy that fails to build does not count as caught.
+GATES_FAULTS := priority_top:29 rule_top:13
+
+gates-faults:
+	test -s $(GATES_NETLIST)
+	for fault in $(GATES_FAULTS); do \
+	  name=$${fault%%:*}; bit=$${fault##*:}; dir=$(GATES_DIR)/faults/$$name; \
+	  rm -rf $$dir; mkdir -p $$dir; \
+	  sed -e "s/^\( *\.[A-Z]*\)(m_res_tdata\[$$bit\])/\1()/" \
+	    -e "s/^  wire \[63:0\] m_res_tdata;$$/&\n  assign m_res_tdata[$$bit] = 1'b0;/" \
+	    $(GATES_NETLIST) > $$dir/netlist.v; \
+	  test $$(grep -c "(m_res_tdata\[$$bit\])" $(GATES_NETLIST)) -eq \
+	    $$(($$(grep -c "(m_res_tdata\[$$bit\])" $$dir/netlist.v) + 1)) \
+	    -a $$(grep -c "^  assign m_res_tdata\[$$bit\] = 1'b0;" $$dir/netlist.v) -eq 1 \
+	    || { echo "fault $$name: no single driver of m_res_tdata[$$bit] replaced"; exit 1; }; \
+	  $(MAKE) --no-print-directory gates-sim GATES_DIR=$$dir GATES_NETLIST=$$dir/netlist.v \
+	    > $$dir/sim.log 2>&1; status=$$?; \
+	  grep -o "TEST [a-z0-9_]*: [A-Z]*.*(seed [0-9]*)" $$dir/sim.log; \
+	  if [ $$status -eq 0 ]; then echo "fault $$name: not caught, log $$dir/sim.log"; exit 1; fi; \
+	  if [ ! -x $$dir/sim/Vchn_tb_top ] || ! grep -q "TEST [a-z0-9_]*: FAIL" $$dir/sim.log; then \
+	    echo "fault $$name: no test ran to a failure, log $$dir/sim.log"; exit 1; \
+	  fi; \
+	  echo "fault $$name: caught"; \
+	done
 
 # FORMAL
 # Every formal/*.sby is one proof; sby exits non-zero on a failed, undecided or errored task.

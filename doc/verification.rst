@@ -546,7 +546,8 @@ another netlist through ``GATES_NETLIST``.
   while the sink stalls. Every command must return an OK status with its tag,
   and PKT_COUNT, MISS_COUNT and ``irq`` are checked at the end.
 
-Both checks were run on copies of the netlist with one planted fault each:
+Both checks were run once on copies of the netlist of the RTL before the
+tables took over the row-match flags, with one planted fault each:
 
 =============================================  ==================================
 Fault in the copy                              Seen
@@ -562,27 +563,50 @@ queue's read pointer tied off (Icarus only)    eleven results of the stalled
                                                batch and in a MISS_COUNT read
 =============================================  ==================================
 
-The priority fault passed the other runs because no rule that they insert
-has bit 6 of its priority set. The random rules of random_lookup,
-commit_midflight and latency take priorities 0 to 15 and rule indices 0 to
-31, so the upper bits of both fields are never seen in their results.
+The priority fault passed the other runs because their random rules then
+took priorities 0 to 15 and rule indices 0 to 31. The random rules of the
+top-level tests now draw both over their full 16 and 14 bits. Seven draws in
+eight come from the priorities 0, 0x7FFF, 0x8000 and 0xFFFF and from the
+indices 8,188 to 8,195, so that many results are still decided on the rule
+index, on the table number or against the overflow array, and the rest are
+uniform.
 
-The last ``make BUILD=build_gates gates`` passed every step. It was run on
-the RTL before the tables took over the row-match flags from the forward
-unit, and has not been run since.
+``make gates-faults`` plants the two faults below, which only such rules
+reveal. They are deliberate test bugs, each written into its own copy of
+the netlist of the last ``gates-synth``. The target runs ``gates-sim`` on
+every copy and passes only when each copy's bench was built and at least
+one of its runs failed.
+
+=============================================  ==================================
+Deliberate test bug in the copy                Seen
+=============================================  ==================================
+Result bit 29, the top bit of the priority     random_lookup (seeds 1 and 2),
+field, stuck at zero at the output port        commit_midflight and latency
+                                               failed (priority 0 for 32768),
+                                               and the other ten runs passed
+Result bit 13, the top bit of the rule         not yet seen: its copy was still
+index, stuck at zero at the output port        being built when this was written
+=============================================  ==================================
+
+The last ``make BUILD=build_gates gates`` passed every step. It ran on the
+RTL before each tuple table registered its own masked key and forward flags
+(row 24 of the design review), and has not been run on the current RTL. The
+machine was shared with a layout run, so the minutes are longer than on an
+idle one.
 
 ==============================  ================================================
 Step                            Result
 ==============================  ================================================
-Synthesis (``gates-synth``)     234,439 cells with 176 fakeregfile_128x64
-                                macros, 1,409 CPU-seconds, peak memory 2.95 GB,
-                                23 minutes
-Verilator (``gates-sim``)       all 14 runs passed, 41 minutes to verilate at
-                                a peak of 5.3 GB and 11 to compile the C++
+Synthesis (``gates-synth``)     237,073 cells with 176 fakeregfile_128x64
+                                macros, 1,308 CPU-seconds, peak memory 2.97 GB,
+                                21 minutes
+Verilator (``gates-sim``)       all 14 runs passed, 51 minutes to verilate
+                                (2,416 CPU-seconds) at a peak of 5.2 GB, 17 to
+                                compile the C++ on two jobs and one for the runs
 Icarus (``gates-reset``)        passed, 48 results checked, ``s_hdr_tready``
-                                high 35 cycles after the release, 182
-                                CPU-seconds at a peak of 2.5 GB
-Whole target                    5,357 CPU-seconds, 79 minutes
+                                high 35 cycles after the release, 3 minutes at
+                                a peak of 2.5 GB
+Whole target                    5,180 CPU-seconds, 93 minutes
 ==============================  ================================================
 
 Protocol models

@@ -23,6 +23,8 @@ package chn_tb_defs_pkg;
   localparam int unsigned PROTOCOL_LSB = 12;
   localparam int unsigned FAMILY_LSB = 10;
   localparam int unsigned IN_PORT_LSB = 0;
+  localparam int unsigned RULE_PRIORITY_W = 16;
+  localparam int unsigned RULE_INDEX_W = 14;
   localparam logic [FAMILY_W-1:0] FAMILY_NEITHER = 2'd0;
   localparam logic [FAMILY_W-1:0] FAMILY_IPV4 = 2'd1;
   localparam logic [FAMILY_W-1:0] FAMILY_IPV6 = 2'd2;

@@ -162,6 +162,11 @@ class chn_tb_env;
              cpu.pushed, model.code_count[ST_OK[2:0]], model.code_count[ST_SPILLED[2:0]],
              model.code_count[ST_DUPLICATE[2:0]], model.code_count[ST_ABSENT[2:0]],
              model.code_count[ST_FULL[2:0]], model.code_count[ST_INVALID[2:0]], epochs.done);
+    if (scoreboard.hits != 0 && model.decided_count.sum() != 0) begin
+      $display("summary: hits decided by priority %0d, rule index %0d, table number %0d, table over overflow %0d, overflow entry %0d, single match %0d",
+               model.decided_count[1], model.decided_count[2], model.decided_count[3],
+               model.decided_count[4], model.decided_count[5], model.decided_count[0]);
+    end
     if (scoreboard.over_spec_bound != 0) begin
       $display("note: %0d headers with the sink ready exceeded the specification's bound of %0d cycles",
                scoreboard.over_spec_bound, SPEC_LATENCY_BOUND);

@@ -27,6 +27,7 @@ class chn_tb_ref_model;
   // COVERAGE COUNTS
   int unsigned code_count[8];
   int unsigned spilled_count;
+  int unsigned decided_count[6];  // hits by the rule that decided them, see decided_by
 
   // COUNTER EVENTS
   // Expected result words in the order the sink took them, and the SPILLED statuses popped per
@@ -385,6 +386,37 @@ class chn_tb_ref_model;
       result.source = list.rules[best].overflow ? 5'(OVERFLOW_SOURCE) : 5'(list.rules[best].table_num);
     end
     return result;
+  endfunction
+
+  // TIE-BREAKS
+  // The first rule that tells the winner from the best other matching rule: 0 no other rule
+  // matched, 1 priority, 2 rule index, 3 table number, 4 table over overflow, 5 overflow entry.
+  static function int unsigned decided_by(model_rule_t best, model_rule_t second);
+    if (best.rule_priority != second.rule_priority) return 1;
+    if (best.rule_index != second.rule_index) return 2;
+    if (!best.overflow && !second.overflow) return 3;
+    if (!best.overflow) return 4;
+    return 5;
+  endfunction
+
+  function void count_decision(int unsigned epoch, key_t key);
+    chn_tb_rule_list list = committed[epoch];
+    int best = -1;
+    int second = -1;
+    foreach (list.rules[index]) begin
+      if ((key & list.rules[index].mask) != list.rules[index].value) begin
+        continue;
+      end
+      if (best < 0 || better(list.rules[index], list.rules[best])) begin
+        second = best;
+        best = index;
+      end else if (second < 0 || better(list.rules[index], list.rules[second])) begin
+        second = index;
+      end
+    end
+    if (best >= 0) begin
+      decided_count[second < 0 ? 0 : decided_by(list.rules[best], list.rules[second])]++;
+    end
   endfunction
 
   // COUNTERS

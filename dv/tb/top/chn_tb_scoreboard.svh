@@ -168,6 +168,7 @@ class chn_tb_scoreboard;
     end
     if (seen.hit) begin
       hits++;
+      model.count_decision(matched, header.key);
     end
     if (seen.exc_class != 0) begin
       exceptions++;

@@ -90,6 +90,25 @@ class chn_tb_stimulus;
     return desc;
   endfunction
 
+  // PRIORITIES AND RULE INDICES
+  // Seven draws in eight come from four shared priorities and from eight indices around 2^13,
+  // so that the tie-breaks on rule index, table and overflow still decide many results while
+  // both fields reach their top bits.
+  function int unsigned random_priority();
+    int unsigned shared[4] = '{'h0000, 'h7FFF, 'h8000, 'hFFFF};
+    if ($urandom_range(0, 7) == 0) begin
+      return $urandom_range(0, (1 << RULE_PRIORITY_W) - 1);
+    end
+    return shared[$urandom_range(0, 3)];
+  endfunction
+
+  function int unsigned random_rule_index();
+    if ($urandom_range(0, 7) == 0) begin
+      return $urandom_range(0, (1 << RULE_INDEX_W) - 1);
+    end
+    return (1 << (RULE_INDEX_W - 1)) - 4 + $urandom_range(0, 7);
+  endfunction
+
   // Keeps the masked bits of a pool key and randomizes the rest, which the block must ignore.
   function key_t rule_key(key_t key, desc_t desc);
     logic [32*CMD_KEY_WORDS-1:0] noise;

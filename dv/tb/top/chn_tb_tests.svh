@@ -121,13 +121,13 @@ class chn_tb_test;
   task automatic random_table_insert(int unsigned table_num);
     desc_t desc = model.table_desc[table_num];
     push(OP_TABLE_INSERT, table_num, stimulus.rule_key(pool_key(), desc), '0,
-         $urandom_range(0, 15), $urandom_range(0, 31));
+         stimulus.random_priority(), stimulus.random_rule_index());
   endtask
 
   task automatic random_overflow_insert();
     desc_t desc = stimulus.random_desc();
-    push(OP_OVF_INSERT, 0, stimulus.rule_key(pool_key(), desc), desc, $urandom_range(0, 15),
-         $urandom_range(0, 31));
+    push(OP_OVF_INSERT, 0, stimulus.rule_key(pool_key(), desc), desc, stimulus.random_priority(),
+         stimulus.random_rule_index());
   endtask
 
   // Deletes a pending rule picked from the model, or an absent one.
@@ -278,7 +278,7 @@ class chn_tb_test;
     for (int unsigned count = 0; count < 3 * model.table_capacity() && model.spilled_count < 3;
          count++) begin
       cmd = command(OP_TABLE_INSERT, spill_table, stimulus.rule_key('0, '0), '0,
-                    $urandom_range(0, 15), $urandom_range(0, 31));
+                    stimulus.random_priority(), stimulus.random_rule_index());
       cpu.push(cmd);
       if (count % 16 == 15) begin
         cpu.sync();
@@ -359,8 +359,8 @@ class chn_tb_test;
     while (env.source.accepted < total - 300 && rounds < 400) begin
       table_num = $urandom_range(0, env.num_tables - 1);
       desc = model.table_desc[table_num];
-      push(OP_TABLE_INSERT, table_num, pool_key() & desc_mask(desc), '0, $urandom_range(0, 15),
-           $urandom_range(0, 31));
+      push(OP_TABLE_INSERT, table_num, pool_key() & desc_mask(desc), '0,
+           stimulus.random_priority(), stimulus.random_rule_index());
       if (rounds % 8 == 7) begin
         random_delete(1'b0);
       end

@@ -348,7 +348,6 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
     chn_tb_header catalogue[$];
     logic [CSR_DATA_W-1:0] settings[$];
     int unsigned good_before;
-    int unsigned rule_index = 1;
 
     env.sink.stall_permille = 0;
     cpu.wait_init();
@@ -361,14 +360,15 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
       end
     end
     foreach (catalogue[index]) begin
-      push(OP_TABLE_INSERT, 0, catalogue[index].key, '0, $urandom_range(1000, 2000), rule_index++);
+      push(OP_TABLE_INSERT, 0, catalogue[index].key, '0, $urandom_range(1000, 65535),
+           stimulus.random_rule_index());
       if (index % 4 == 0) begin
         push(OP_OVF_INSERT, 0, catalogue[index].key, make_desc(0, 0, 0, 0, 0, 0, IN_PORT_W),
-             $urandom_range(500, 3000), rule_index++);
+             $urandom_range(500, 65535), stimulus.random_rule_index());
       end
     end
     for (int unsigned family = 0; family < 3; family++) begin
-      push(OP_TABLE_INSERT, 1, key_t'(family) << FAMILY_LSB, '0, 10, rule_index++);
+      push(OP_TABLE_INSERT, 1, key_t'(family) << FAMILY_LSB, '0, 10, stimulus.random_rule_index());
     end
     cpu.sync();
     commit();

@@ -565,8 +565,8 @@ class chn_tb_regs_test extends chn_tb_exc_test;
   endfunction
 
   task automatic spill_insert(int unsigned table_num);
-    push(OP_TABLE_INSERT, table_num, prefix_key(), '0, $urandom_range(0, 15), $urandom_range(0, 31
-         ));
+    push(OP_TABLE_INSERT, table_num, prefix_key(), '0, stimulus.random_priority(),
+         stimulus.random_rule_index());
   endtask
 
   // Inserts with no moves allowed until each spill table has spilled twice.
@@ -626,8 +626,8 @@ class chn_tb_regs_test extends chn_tb_exc_test;
 
   task automatic narrow_overflow_insert();
     desc_t desc = narrow_desc();
-    push(OP_OVF_INSERT, 0, stimulus.rule_key(pool_key(), desc), desc, $urandom_range(0, 15),
-         $urandom_range(0, 31));
+    push(OP_OVF_INSERT, 0, stimulus.rule_key(pool_key(), desc), desc, stimulus.random_priority(),
+         stimulus.random_rule_index());
   endtask
 
   task automatic keep_sending(int unsigned depth, int unsigned spill_tables[$]);
@@ -818,7 +818,20 @@ class chn_tb_regs_test extends chn_tb_exc_test;
     chn_tb_cmd cmd;
     counter_read_t reads[$];
     counter_read_t entry;
+    model_rule_t rule;
 
+    // The spills need one free overflow entry. At 16 entries the rounds before can leave the
+    // array full, so one overflow rule is deleted then, and its entry frees at the commit.
+    if (model.free_overflow() == 0) begin
+      foreach (model.pending.rules[index]) begin
+        if (model.pending.rules[index].overflow) begin
+          rule = model.pending.rules[index];
+          push(OP_OVF_DELETE, 0, stimulus.rule_key(rule.value, rule.desc), rule.desc);
+          break;
+        end
+      end
+      commit();
+    end
     cpu.write_reg(REG_KICK_BOUND, 0);
     require(model.free_overflow() != 0, "counters: no free overflow entry for the spill reads");
     for (int unsigned count = 0; count < 3 * model.table_capacity() && !found; count++) begin

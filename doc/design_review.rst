@@ -259,7 +259,8 @@ now proved.
        write register with a row-match flag per macro column (44 flops a
        table) and compares the forwarded key beside the RAM compare, so the
        merge is off the compare path. Proved equivalent to the earlier
-       forward unit and tables from reset; not yet laid out.
+       forward unit and tables from reset. Laid out with the macros in a
+       fixed grid, the shared key still reached the compare (row 24).
      - ``make pnr UNIT=chn_tuple_table``; ``make formal``
        (``chn_fv_forward``).
    * - 24
@@ -287,11 +288,12 @@ now proved.
        ``fwd_tbl_wr_s20`` from +330 ps to +741 ps, and no port reaches an
        s21 register through the compare. The worst path of the unit is now
        the forwarded key compare of s19 into its s20 register (+492 ps).
-       Not yet laid out.
+       Laid out with the macros in a fixed grid, setup and hold met after
+       clock-tree repair (+89 ps, +0.02 ps).
      - ``make formal`` (``chn_fv_forward``, which now also checks the exact
        hit of the tracked slot); the table checker's assertions on the
        masked key and on every slot's key compare; the top-level tests of
-       ``make test-top``. ``make pnr UNIT=chn_tuple_table`` not yet run.
+       ``make test-top``. ``make pnr UNIT=chn_tuple_table``.
 
 Cases worked through and found sound: cuckoo moves with the copy written
 before the source is overwritten and both ways read in one cycle with write

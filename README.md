@@ -70,20 +70,24 @@ make elab      # Yosys: no latch, combinational loop, undriven or multiply drive
 make test      # register header, parsing model, captures, unit and top-level tests
 make formal    # the sby proofs of formal/
 make test-long # full-length runs of the target figures and the further sizes and seeds (outside CI)
-make coverage  # line, branch, toggle and cover-point coverage of the make test runs (outside CI)
+make coverage-check  # line, branch and cover-point coverage of the make test runs, against the exclusions
+make coverage  # adds toggle coverage of the top's ports and interconnect (outside CI)
 make mutants   # the one-line faults of dv/mutants/mutants.tsv, each on a copy of the RTL
 make synth     # full default build through the OpenROAD flow's synthesis, timed at WC (outside CI)
 make model     # rumur models of the update protocol at the package's stage numbers
 make pnr UNIT=<module>  # one unit through the OpenROAD flow at WC and BC, with its report (outside CI)
 make gates     # 14 top-level runs on the netlist at 4/32/16 and its reset from X (outside CI)
+make gates-faults  # two deliberate result-bit faults on copies of that netlist, each must fail (outside CI)
 ```
 
 The test command, which CI runs through `.ci/run`, is
-`make lint elab test formal mutants model`, with `make -j` for `test` and `formal`
-so that the top-level tests and the proofs run side by side. `.ci/run` prints
-the CPU time of the whole run at the end. Its last clean-clone run took
-76.0 CPU-minutes (23.1 minutes on 8 cores beside a coverage run), within the
-budget of 100.
+`make lint elab test coverage-check formal mutants model`, with `make -j` for
+`test` and `formal` so that the top-level tests and the proofs run side by
+side. The simulations of `make test` are built with line, branch and
+cover-point coverage, and `make coverage-check` merges the data of exactly
+those runs. `.ci/run` prints the CPU time of the whole run at the end. Its
+last clean-clone run took 81.2 CPU-minutes (24 minutes on 8 cores beside a
+synthesis and a layout run), within the budget of 100.
 
 The tests are the register header check (`make test-regs`), the parsing
 model's check against keys worked out by hand (`make test-model`), the
@@ -111,9 +115,9 @@ Figures are cycle counts at the default size unless a size is given, from
 | 90% fill per table before the first insert failure, 128-kick bound | lowest table 91% at 32 rows, 94% at 128 and at 256 rows (fill_target, make test-long) |
 | Mutation campaign of at least 200,000 headers, no hang, class counts printed | 4 runs of 50,000 headers in 71,725 to 74,629 cycles each, every result checked, class counts of the model and of the results equal (mutation_campaign, make test-long) |
 | A resident rule is never missed during a move | 181,051 and 292,103 lookups of a rule that kick paths moved 4 and 6 times, 218 and 262 lookup reads at the edge a write of the same row is made, no miss (elephant_kicks at 4 tables and 32 rows, two seeds) |
-| Mutants (97 one-line faults) | 86 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent, by eqy or by an sby miter from reset (make mutant-proofs); M53 waived with its reason in the table, one of the four allowed; 18.2 CPU-minutes (make mutants) |
-| Coverage of the RTL, the top's interconnect and the test plan | every line and branch point hit but two that run only at elaboration; 36,318 of 36,474 toggle points hit and 156 excluded with their reasons; all 22 cover points of the test plan hit (make coverage, 64 CPU-minutes) |
-| 600 MHz at the slow corner | met before placement, worst slack +372.7 ps (make synth, below); after layout met by admission, the result queue and the resolver, missed by the tuple table (make pnr, below) |
+| Mutants (97 one-line faults) | 86 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent, by eqy or by an sby miter from reset (make mutant-proofs); M53 waived with its reason in the table, one of the four allowed; 24.8 CPU-minutes in the last CI run (make mutants) |
+| Coverage of the RTL, the top's interconnect and the test plan | 321 of 323 line and 412 of 412 branch points hit, the other two lines running only at elaboration; all 22 cover points of the test plan hit, fewest 2 (make coverage-check, in CI); 36,318 of 36,474 toggle points hit and 156 excluded by name with their reasons (make coverage, 17.7 CPU-minutes after make test), see the known issues |
+| 600 MHz at the slow corner | met before placement, worst slack +361.9 ps (make synth, below); in layout met by admission, the result queue and the resolver, met through global routing by mask and hash at 4 tables, and not yet by the tuple table, which met setup and hold after clock-tree repair but not after global routing (make pnr, below) |
 | Formal proofs of the invariants | 8 proofs, every property unbounded by k-induction (make formal); see the test plan |
 | Update protocol models at the current stage map | both models pass, drain margin 5 cycles over the overflow check (make model) |
 
@@ -130,21 +134,24 @@ checks are excluded before the reset tree is buffered.
 |---|---|---|---|---|
 | admission | 3,460 | 1,066 | 0 | 672 |
 | key extractor | 41,545 | 11,600 | 0 | 6,898 |
-| mask and hash | 74,753 | 8,607 | 0 | 10,667 |
-| tuple tables (16) | 301,527 | 6,512 | 704 | 226,539 |
-| overflow | 219,388 | 44,753 | 0 | 33,178 |
-| resolver | 5,554 | 681 | 0 | 741 |
-| result | 6,782 | 1,277 | 0 | 950 |
-| update engine | 44,057 | 5,485 | 0 | 5,569 |
-| command and status | 34,953 | 6,346 | 0 | 4,950 |
-| top level (reset, forward unit, meta delay) | 2,234 | 520 | 0 | 396 |
-| total | 734,253 | 86,847 | 704 | 290,560 |
+| mask and hash | 74,996 | 8,299 | 0 | 10,656 |
+| tuple tables (16) | 296,538 | 19,504 | 704 | 229,043 |
+| overflow | 219,234 | 44,753 | 0 | 33,180 |
+| resolver | 5,763 | 681 | 0 | 771 |
+| result | 6,662 | 1,277 | 0 | 941 |
+| update engine | 44,182 | 5,485 | 0 | 5,586 |
+| command and status | 34,803 | 6,346 | 0 | 4,943 |
+| top level (reset, forward unit, meta delay) | 3,089 | 963 | 0 | 534 |
+| total | 730,272 | 99,974 | 704 | 293,222 |
 
-Worst setup slack +372.7 ps (no negative slack), on the engine's overflow
-write bus into the overflow entries. Before the re-staging the same flow gave
-848,941 cells and 151,211 flops, and a worst slack of +380.8 ps after
-buffering (−12,199 ps without it, all on the RAM wrapper's forwarding
-registers). The write forwarding and write-bus registers are 994 flops.
+Worst setup slack +361.9 ps (no negative slack), on the engine's overflow
+write bus into the overflow entries. The run took 72 CPU-minutes at a peak
+of 8.5 GB. A tuple table holds 1,219 flops: its write register, the write
+enables per macro column, the row-match flags per macro column, the masked
+key and the forward flags of s20, and the s21 result registers. Before the
+re-staging the same flow gave 848,941 cells and 151,211 flops, and a worst
+slack of +380.8 ps after buffering (−12,199 ps without it, all on the RAM
+wrapper's forwarding registers).
 
 ### Unit layouts (make pnr)
 
@@ -161,16 +168,24 @@ their broadcast across the block.
 |---|---|---|---|---|---|---|
 | chn_admission | default, 20% utilization for its 2,110 pins | +392.8 | +39.1 | 0 | 6,161 | met, routed |
 | chn_result | default | +342.2 | +47.0 | 0 | 6,700 | met, routed |
-| chn_resolver | default | +342.0 | +8.5 | 0 | 7,298 | met, routed (port budgets from the clock port, before the change above) |
-| chn_tuple_table | default, 44 macros | -424 after detailed placement, ideal clocks | not reached | not routed | 28,886 | missed after three attempts, see the known issues |
+| chn_resolver | default | +255.7 | +26.9 | 0 | 6,213 | met, routed |
+| chn_mask_hash | 4 tables | +367.3 after global routing | no violation after global routing | not finished | 19,906 | met through global routing; detailed routing was stopped in its first iteration to free the machine for the tuple table |
+| chn_tuple_table | default, 44 macros in a fixed grid | +89.1 after clock-tree repair, -194 at the start of repair after global routing | +0.02 after clock-tree repair | not routed | 19,696 | met through clock-tree repair; global routing without overflow; still in timing repair after global routing when this was written, see the known issues |
 
-The key extractor, update engine, command and status unit, overflow array
-(at 16 entries) and mask and hash (at 4 tables) were not laid out yet.
+The chn_admission and chn_result rows are from the RTL before the tuple
+table change of design review row 24, which does not touch them. The key
+extractor, update engine, command and status unit and overflow array (at 16
+entries) were not laid out yet.
 
 ## Known issues
 
-- The tuple table misses 1,667 ps in layout after three attempts. The
-  first decoded the write command into the per-bit write mask and fanned it
+- The tuple table has not yet met 1,667 ps in layout. In its latest
+  attempt it met setup (+89.1 ps) and hold after clock-tree repair, and
+  global routing finished without overflow, but with the routed wire
+  estimates the write-enable and write-mask pins of the way 0 macros
+  (wen_in, wmask_in) start timing repair at -194 ps (total -74,413 ps),
+  and that repair and detailed routing had not finished when this was
+  written. The first three attempts missed further. The first decoded the write command into the per-bit write mask and fanned it
   out to the macros in one cycle (-644 ps after clock-tree repair, and the
   hold buffers on the same pins made detailed placement fail). The second
   registered the write first, but one decoded enable per slot still drove
@@ -188,32 +203,43 @@ The key extractor, update engine, command and status unit, overflow array
   instead of behind the merge. An sby proof from reset showed the old and
   new forward unit with four tables equivalent at 32 rows, and a unit
   synthesis before placement moved the worst s20 slack from +44 ps to
-  +330 ps. That version has not been laid out, and the macro clock buffers
-  still need sites between the macros.
-- The key extractor, update engine, command and status unit, overflow array
-  (at 16 entries) and mask and hash (at 4 tables) were not laid out. The
-  resolver was laid out with the port budgets counted from the clock port,
-  before the change to the register clock.
+  +330 ps. In its layout the macro placer found no solution inside a fence
+  with channels wide enough for the macro clock buffers, so the 44 macros
+  are now placed by `syn/chn_tuple_table_macros.tcl` as a fixed grid with a
+  10 um channel on the pin side of each. With that grid the shared key
+  input (600 ps budget) still reached the s20 compare through the mask AND
+  and missed by -351 ps after detailed placement. Each table now registers
+  its masked key and the forwarded compare, key and generation flags from
+  its own write register (design review row 24), and the same grid met
+  setup and hold after clock-tree repair.
+- The key extractor, update engine, command and status unit and overflow
+  array (at 16 entries) were not laid out, and mask and hash (at 4 tables)
+  was not routed to the end.
 - `make gates` (outside CI, about 90 CPU-minutes) last passed on the RTL
-  before the tables took over the row-match flags from the forward unit,
-  and has not been run since: 14 top-level runs on the netlist at 4 tables,
-  32 rows and 16 entries against the reference model, and the release from
-  reset from X in Icarus with 48 results checked. The random rules of
-  random_lookup, commit_midflight and latency use priorities 0 to 15 and rule
-  indices 0 to 31, so a stuck upper bit of either field passes those three
-  tests and is caught only by the others.
-- `make test-long` and `make coverage` are outside CI because of their CPU
-  time. The fill, insert-rate and full 200,000-header campaign figures above
-  are from the last full run of `make test-long` (78 CPU-minutes), made with
-  the table write register.
-- `make coverage` (64 CPU-minutes, outside CI) passes: every line and
-  branch point of the RTL is hit except two lines of `chn_csr_counters.sv`
-  that run only at elaboration, 36,318 of 36,474 toggle points of the top's
-  ports and interconnect are hit and the other 156 are excluded, and every
-  cover point of the test plan is hit. The exclusions in
-  `dv/coverage/exclusions.txt` hold per line, so the lines of the result
-  word's reserved bits and of the occupancy word also waive the bits of
-  those lines that tests do reach. The engine's kick-bound clamp is reached
+  before each table registered its masked key and forward flags, and has
+  not been run on the current RTL: 14 top-level runs on the netlist at 4
+  tables, 32 rows and 16 entries against the reference model, and the
+  release from reset from X in Icarus with 48 results checked. The random
+  rules of the top-level tests now draw priorities and rule indices over
+  their full widths. On that netlist `make gates-faults` showed the top
+  priority bit held at zero failing random_lookup, commit_midflight and
+  latency; the copy with the top rule-index bit held at zero had not
+  finished building, so that fault has not been shown caught.
+- `make test-long` is outside CI because of its CPU time. The fill,
+  insert-rate and full 200,000-header campaign figures above are from the
+  last full run of `make test-long` (78 CPU-minutes), made with the table
+  write register, before the full-width rule draws and the tuple table's
+  key register, and with benches built without coverage.
+- The line, branch and cover-point figures above are from the last
+  clean-clone CI run. The toggle figures were measured on a working copy
+  while the tuple table's key register and the full-width rule draws were
+  being made, and `make coverage` was not run again on the final RTL.
+  Exclusions name the points they waive, and Verilator counts a flop's
+  change from its random start value as a toggle, so the reserved result
+  bits and occupancy bit 11s that started at 1 in some run count as hit.
+  The excluded set therefore has to be brought up to date when tests,
+  seeds or flops change, and `make coverage` fails until it is. The
+  engine's kick-bound clamp is reached
   only in the engine testbench, because the KICK_BOUND register already
   stores 128 for larger writes, and the FIFO cover point "full, pop and push
   in one cycle" is excluded because every FIFO refuses a push while full.
@@ -226,10 +252,7 @@ The key extractor, update engine, command and status unit, overflow array
   simulation.
 - `make synth` times the netlist before placement, after `repair_design
   -pre_placement` has buffered the high-fanout nets, with no wire estimate
-  and ideal clocks. It was not run again after the tables took their own
-  write register, per-column enable and row-match flag registers (about
-  8,000 more flops), so the table above and the 994 forwarding flops
-  predate them. The run takes about 75 minutes, so it is outside CI.
+  and ideal clocks. The run takes about 72 CPU-minutes, so it is outside CI.
 - The port delays (500 ps max, 50 and 20 ps min, 600 ps for a table's
   broadcast inputs) are the project's own budget, since no requirement
   gives one.

@@ -1,8 +1,8 @@
 #!/usr/bin/env python3.11
 """Draw one-line RTL mutants with shuf and append them to the mutant table.
 
-Candidate lines are the statement lines of the RTL units (every .sv file of
-rtl/chn_acl.f except the packages and the top) on which one of OPERATORS
+Candidate lines are the statement lines of the RTL (every .sv file of
+rtl/chn_acl.f except the packages, so the top's port hookups too) on which one of OPERATORS
 changes the code. Declarations, port lists, loop and generate headers,
 elaboration checks and comments are never candidates.
 
@@ -518,7 +518,8 @@ def main():
             os.unlink(source)
 
     # ids of rows that left the table are never given out again
-    used = [int(number) for number in re.findall(r"\bM(\d+)\b", open(TABLE).read())]
+    text = open(TABLE).read() if os.path.exists(TABLE) else ""
+    used = [int(number) for number in re.findall(r"\bM(\d+)\b", text)]
     next_id = 1 + max(used or [0])
     new_rows = []
     for kind in ("control", "datapath"):

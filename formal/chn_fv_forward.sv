@@ -36,7 +36,7 @@ module chn_fv_forward
   // ---------------------------------------------------------------------------
   // UNITS
   // ---------------------------------------------------------------------------
-  chn_tbl_fwd_t                                       fwd_tbl_wr_s20;
+  chn_entry_t                                         fwd_tbl_entry_s20;
   logic           [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0] fwd_tbl_sync_bits_s20;
   chn_hit_t                                           tbl_rsv_hit_s21;
   chn_probe_rsp_t                                     tbl_eng_rsp_s21;
@@ -49,7 +49,7 @@ module chn_fv_forward
       .rst_n                (rst_n),
       .eng_tbl_wr           (eng_tbl_wr),
       .eng_tbl_sync_bits    (eng_tbl_sync_bits),
-      .fwd_tbl_wr_s20       (fwd_tbl_wr_s20),
+      .fwd_tbl_entry_s20    (fwd_tbl_entry_s20),
       .fwd_tbl_sync_bits_s20(fwd_tbl_sync_bits_s20)
   );
 
@@ -67,7 +67,7 @@ module chn_fv_forward
       .hash_tbl_mask             (hash_tbl_mask),
       .eng_tbl_wr                (eng_tbl_wr),
       .eng_tbl_sync_bits         (eng_tbl_sync_bits[TABLE_INDEX]),
-      .fwd_tbl_wr_s20            (fwd_tbl_wr_s20),
+      .fwd_tbl_entry_s20         (fwd_tbl_entry_s20),
       .fwd_tbl_sync_bits_s20     (fwd_tbl_sync_bits_s20[TABLE_INDEX]),
       .tbl_rsv_hit_s21           (tbl_rsv_hit_s21),
       .tbl_eng_rsp_s21           (tbl_eng_rsp_s21),
@@ -299,7 +299,7 @@ module chn_fv_forward
       // that the merge of s20 takes from the copy.
       if (u_tuple_table.write_en_q != '0) begin
         assert (u_write_forward.write_en_q);
-        assert (u_tuple_table.write_q == u_write_forward.write_q);
+        assert (u_tuple_table.write_q.entry == u_write_forward.write_entry_q);
         assert (u_tuple_table.write_sync_bits_q == u_write_forward.write_sync_bits_q[TABLE_INDEX]);
       end
 

@@ -77,7 +77,7 @@ module chn_acl_top
   chn_key_t       [      NUM_TABLES-1:0]                               hash_tbl_mask;
 
   // write forwarding to tables
-  chn_tbl_fwd_t                                                        fwd_tbl_wr_s20;
+  chn_entry_t                                                          fwd_tbl_entry_s20;
   logic           [      NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            fwd_tbl_sync_bits_s20;
 
   // tables and overflow to resolver and engine
@@ -188,7 +188,7 @@ module chn_acl_top
       .rst_n                (rst_sync_n),
       .eng_tbl_wr           (eng_tbl_wr),
       .eng_tbl_sync_bits    (eng_tbl_sync_bits),
-      .fwd_tbl_wr_s20       (fwd_tbl_wr_s20),
+      .fwd_tbl_entry_s20    (fwd_tbl_entry_s20),
       .fwd_tbl_sync_bits_s20(fwd_tbl_sync_bits_s20)
   );
 
@@ -210,7 +210,7 @@ module chn_acl_top
         .hash_tbl_mask             (hash_tbl_mask[table_index]),
         .eng_tbl_wr                (eng_tbl_wr),
         .eng_tbl_sync_bits         (eng_tbl_sync_bits[table_index]),
-        .fwd_tbl_wr_s20            (fwd_tbl_wr_s20),
+        .fwd_tbl_entry_s20         (fwd_tbl_entry_s20),
         .fwd_tbl_sync_bits_s20     (fwd_tbl_sync_bits_s20[table_index]),
         .tbl_rsv_hit_s21           (tbl_rsv_hit_s21[table_index]),
         .tbl_eng_rsp_s21           (tbl_eng_rsp_s21[table_index]),

@@ -19,10 +19,8 @@ module chn_tuple_table
     // engine writes
     input  chn_tbl_wr_t                                   eng_tbl_wr,
     input  logic           [SLOTS_PER_ROW-1:0]            eng_tbl_sync_bits,
-    // write forwarding; only the entry data is taken from the copy
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  chn_tbl_fwd_t                                  fwd_tbl_wr_s20,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // write forwarding
+    input  chn_entry_t                                    fwd_tbl_entry_s20,
     input  logic           [SLOTS_PER_ROW-1:0]            fwd_tbl_sync_bits_s20,
     // results
     output chn_hit_t                                      tbl_rsv_hit_s21,
@@ -296,7 +294,10 @@ module chn_tuple_table
   // ---------------------------------------------------------------------------
   // S20 KEY AND FORWARD REGISTERS
   // ---------------------------------------------------------------------------
-  chn_key_t                     key_s20;
+  // The masked key is registered once for each way, because the macros of the
+  // two ways are placed in separate bands of the die and a single register
+  // per bit would drive the compares of both. Keep holds the copies apart.
+  chn_key_t [     NUM_WAYS-1:0] key_s20;
   logic                         forward_key_equal_s20;
   logic     [SLOTS_PER_ROW-1:0] key_replaced_s20;
   logic     [SLOTS_PER_ROW-1:0] valid_replaced_s20;
@@ -306,9 +307,21 @@ module chn_tuple_table
   logic                         forward_entry_en_s20;
   logic     [     NUM_GENS-1:0] forward_valid_en_s20;
 
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_key_way
+    chn_key_t key_q;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (ram_rd_en) begin
+        key_q <= key_s19;
+      end
+    end
+
+    assign key_s20[way] = key_q;
+  end
+
   always_ff @(posedge clk) begin
     if (ram_rd_en) begin
-      key_s20               <= key_s19;
       forward_key_equal_s20 <= forward_key_equal_s19;
       forward_valid_s20     <= forward_valid_s19;
     end
@@ -365,12 +378,11 @@ module chn_tuple_table
   // ---------------------------------------------------------------------------
   // S20 SLOT REGISTERS
   // ---------------------------------------------------------------------------
-  logic            meta_valid_s20;
-  logic            meta_probe_s20;
-  logic            meta_gen_s20;
-  logic            readback_way_s20;
-  logic      [1:0] readback_slot_s20;
-  way_rows_t       row_s20;
+  logic                          meta_valid_s20;
+  logic                          meta_probe_s20;
+  logic                          meta_gen_s20;
+  logic      [SLOTS_PER_ROW-1:0] readback_select_s20;  // one-hot readback slot
+  way_rows_t                     row_s20;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,8 +402,8 @@ module chn_tuple_table
 
   always_ff @(posedge clk) begin
     if (hash_tbl_meta_s19.probe) begin
-      readback_way_s20  <= hash_tbl_readback_way_s19;
-      readback_slot_s20 <= hash_tbl_readback_slot_s19;
+      readback_select_s20 <= SLOTS_PER_ROW'(1)
+          << {hash_tbl_readback_way_s19, hash_tbl_readback_slot_s19};
       for (int unsigned way = 0; way < NUM_WAYS; way++) begin
         row_s20[way] <= hash_tbl_row_s19[way][ROW_BITS-1:0];
       end
@@ -404,7 +416,7 @@ module chn_tuple_table
   // The merged row feeds the select data and the probe response only. Its
   // masks are decoded from the table's own copy of the write fields, since
   // the forward unit's fields would reach every merge mux from across the
-  // block, and only the entry data and sync bits come from that unit.
+  // block. Only the entry data and the sync bits come from that unit.
   chn_tbl_fwd_t                forward_write_s20;
   chn_bucket_t  [NUM_WAYS-1:0] bucket_s20;
 
@@ -413,7 +425,7 @@ module chn_tuple_table
           slot: forward_slot_s20,
           entry_en: forward_entry_en_s20,
           valid_en: forward_valid_en_s20,
-          entry: fwd_tbl_wr_s20.entry
+          entry: fwd_tbl_entry_s20
       };
 
   always_comb begin
@@ -437,17 +449,15 @@ module chn_tuple_table
   //
   // Two identical copies of an entry can hit together while the engine moves
   // it, so the select is an AND-OR mux that tolerates more than one hit.
-  logic       [SLOTS_PER_ROW-1:0] key_equal_s20;
-  logic       [SLOTS_PER_ROW-1:0] slot_valid_s20;
-  logic       [SLOTS_PER_ROW-1:0] slot_hit_s20;
-  logic       [SLOTS_PER_ROW-1:0] select_s20;
-  chn_entry_t                     selected_entry_s20;
+  logic [SLOTS_PER_ROW-1:0] key_equal_s20;
+  logic [SLOTS_PER_ROW-1:0] slot_valid_s20;
+  logic [SLOTS_PER_ROW-1:0] slot_hit_s20;
 
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
       for (int unsigned slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
         key_equal_s20[way*SLOTS_PER_BUCKET+slot] = key_replaced_s20[way*SLOTS_PER_BUCKET+slot]
-            ? forward_key_equal_s20 : (ram_bucket_s20[way][slot].key == key_s20);
+            ? forward_key_equal_s20 : (ram_bucket_s20[way][slot].key == key_s20[way]);
         slot_valid_s20[way*SLOTS_PER_BUCKET+slot] = valid_replaced_s20[way*SLOTS_PER_BUCKET+slot]
             ? forward_valid_s20[way*SLOTS_PER_BUCKET+slot]
             : ram_bucket_s20[way][slot].valid[meta_gen_s20];
@@ -457,16 +467,30 @@ module chn_tuple_table
     end
   end
 
+  // A lookup takes only the priority and rule of the hitting slots, and only
+  // a probe returns a whole entry. The hit vector therefore selects those two
+  // fields, and the full entry is selected by the probe's registered slot.
+  logic       [SLOTS_PER_ROW-1:0] select_s20;
+  logic       [       PRIO_W-1:0] selected_prio_s20;
+  logic       [       RULE_W-1:0] selected_rule_s20;
+  chn_entry_t                     readback_s20;
+
   always_comb begin
     if (meta_probe_s20) begin
-      select_s20 = SLOTS_PER_ROW'(1) << {readback_way_s20, readback_slot_s20};
+      select_s20 = readback_select_s20;
     end else begin
       select_s20 = slot_hit_s20;
     end
-    selected_entry_s20 = '0;
+    selected_prio_s20 = '0;
+    selected_rule_s20 = '0;
+    readback_s20 = '0;
     for (int unsigned index = 0; index < SLOTS_PER_ROW; index++) begin
-      selected_entry_s20 |= bucket_s20[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET]
-          & {ENTRY_W{select_s20[index]}};
+      selected_prio_s20 |= bucket_s20[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET].prio
+          & {PRIO_W{select_s20[index]}};
+      selected_rule_s20 |= bucket_s20[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET].rule
+          & {RULE_W{select_s20[index]}};
+      readback_s20 |= bucket_s20[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET]
+          & {ENTRY_W{readback_select_s20[index]}};
     end
   end
 
@@ -474,7 +498,9 @@ module chn_tuple_table
   // S21 RESULT REGISTERS
   // ---------------------------------------------------------------------------
   logic                                                               hit_s21;
-  chn_entry_t                                                         entry_s21;
+  logic       [       PRIO_W-1:0]                                     prio_s21;
+  logic       [       RULE_W-1:0]                                     rule_s21;
+  chn_entry_t                                                         readback_s21;
   logic       [SLOTS_PER_ROW-1:0]                                     key_equal_s21;
   logic       [     NUM_WAYS-1:0][SLOTS_PER_BUCKET-1:0][NUM_GENS-1:0] valid_s21;
   way_rows_t                                                          row_s21;
@@ -489,12 +515,15 @@ module chn_tuple_table
 
   always_ff @(posedge clk) begin
     if (meta_valid_s20 || meta_probe_s20) begin
-      entry_s21 <= selected_entry_s20;
+      prio_s21 <= selected_prio_s20;
+      rule_s21 <= selected_rule_s20;
     end
   end
 
+  // The engine captures a probe's response in the probe's s21 cycle only.
   always_ff @(posedge clk) begin
     if (meta_probe_s20) begin
+      readback_s21  <= readback_s20;
       key_equal_s21 <= key_equal_s20;
       row_s21       <= row_s20;
       for (int unsigned way = 0; way < NUM_WAYS; way++) begin
@@ -507,8 +536,8 @@ module chn_tuple_table
 
   // A probe leaves hit low and shows its readback entry's priority and rule.
   assign tbl_rsv_hit_s21.hit  = hit_s21;
-  assign tbl_rsv_hit_s21.prio = entry_s21.prio;
-  assign tbl_rsv_hit_s21.rule = entry_s21.rule;
+  assign tbl_rsv_hit_s21.prio = prio_s21;
+  assign tbl_rsv_hit_s21.rule = rule_s21;
 
   always_comb begin
     for (int unsigned way = 0; way < NUM_WAYS; way++) begin
@@ -518,6 +547,6 @@ module chn_tuple_table
 
   assign tbl_eng_rsp_s21.valid     = valid_s21;
   assign tbl_eng_rsp_s21.key_equal = key_equal_s21;
-  assign tbl_eng_rsp_s21.readback  = entry_s21;
+  assign tbl_eng_rsp_s21.readback  = readback_s21;
 
 endmodule

@@ -10,6 +10,8 @@ module chn_tuple_table_checker
     input logic                                              meta_valid_s19,
     input logic                                              meta_probe_s19,
     input logic           [     NUM_WAYS-1:0][    ROW_W-1:0] row_s19,
+    input logic                                              readback_way_s19,
+    input logic           [              1:0]                readback_slot_s19,
     input chn_key_t                                          key_s19,
     input chn_key_t                                          mask,
     input chn_tbl_wr_t                                       eng_tbl_wr,
@@ -21,16 +23,15 @@ module chn_tuple_table_checker
     input logic           [SLOTS_PER_ROW-1:0]                slot_hit_s20,
     input logic           [     NUM_WAYS-1:0][RAM_ROW_W-1:0] forward_bits_s20,
     input chn_bucket_t    [     NUM_WAYS-1:0]                bucket_s20,
-    input chn_entry_t                                        selected_entry_s20,
+    input logic           [       PRIO_W-1:0]                selected_prio_s20,
+    input logic           [       RULE_W-1:0]                selected_rule_s20,
     input logic                                              meta_gen_s20,
-    input chn_key_t                                          key_s20,
-    input logic                                              readback_way_s20,
-    input logic           [              1:0]                readback_slot_s20,
-    // only the hit bit and the probe's slot fields are checked here
+    input chn_key_t       [     NUM_WAYS-1:0]                key_s20,
+    // only the probe's slot fields are checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input chn_hit_t                                          tbl_rsv_hit_s21,
-    input chn_probe_rsp_t                                    tbl_eng_rsp_s21
+    input chn_probe_rsp_t                                    tbl_eng_rsp_s21,
     /* verilator lint_on UNUSEDSIGNAL */
+    input chn_hit_t                                          tbl_rsv_hit_s21
 );
 
   localparam int unsigned ROW_BITS = $clog2(ROWS_PER_WAY);
@@ -44,15 +45,13 @@ module chn_tuple_table_checker
   assign sync_write = eng_tbl_wr.en && eng_tbl_wr.sync;
 
   // Two hitting copies may differ in their generation bits during a move, so
-  // only key, priority and rule are compared with the mux output.
+  // only priority and rule are compared with the mux output. Their keys both
+  // equal the header's.
   always_comb begin
     for (int unsigned index = 0; index < SLOTS_PER_ROW; index++) begin
       same_as_selected_s20[index] =
-          bucket_s20[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET].key == selected_entry_s20.key
-          && bucket_s20[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET].prio
-             == selected_entry_s20.prio
-          && bucket_s20[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET].rule
-             == selected_entry_s20.rule;
+          bucket_s20[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET].prio == selected_prio_s20
+          && bucket_s20[index/SLOTS_PER_BUCKET][index%SLOTS_PER_BUCKET].rule == selected_rule_s20;
     end
   end
 
@@ -147,9 +146,33 @@ module chn_tuple_table_checker
     end
   end
 
+  // A slot holds a rule while either of its generation bits is set.
+  logic table_empty;
+
+  always_comb begin
+    table_empty = 1'b1;
+    for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+      for (int unsigned row = 0; row < ROWS_PER_WAY; row++) begin
+        for (int unsigned slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin
+          if (shadow[way][row][slot].valid != '0) begin
+            table_empty = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // ASSERTIONS
   // ---------------------------------------------------------------------------
+  // The masked key of s19 and the key register of s20 rely on a stable mask.
+  // A set tuple is accepted only while the table holds no rule in either
+  // generation, so the mask changes only then. The rules spilled from the
+  // table count as well, and the update engine checker covers those.
+  a_mask_changes_only_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) mask != $past(mask) |-> table_empty)
+  else $error("table %0d: mask changed while the table holds a rule", TABLE_INDEX);
+
   // Every read, and in particular one of a row written in its read cycle,
   // returns the row after that cycle's write.
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
@@ -205,14 +228,31 @@ module chn_tuple_table_checker
       );
   end
 
-  // The table's own masked key register holds the key of the read.
-  a_key_is_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      meta_valid_s20 || meta_probe_s20 |-> key_s20 == expected_key_s20)
-  else $error("table %0d: masked key register differs from the key of the read", TABLE_INDEX);
+  // Both ways' copies of the masked key register hold the key of the read.
+  for (genvar way = 0; way < NUM_WAYS; way++) begin : g_key
+    a_key_is_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        meta_valid_s20 || meta_probe_s20 |-> key_s20[way] == expected_key_s20)
+    else
+      $error(
+          "table %0d way %0d: masked key register differs from the key of the read",
+          TABLE_INDEX,
+          way
+      );
+  end
 
-  // The probe response and the header hit carry the read of s20.
-  chn_entry_t readback_s20;
+  // The probe response and the header hit carry the read of s20. A probe
+  // shows its readback entry's priority and rule on the hit port as well.
+  logic             readback_way_s20;
+  logic       [1:0] readback_slot_s20;
+  chn_entry_t       readback_s20;
+
+  always_ff @(posedge clk) begin
+    if (meta_probe_s19) begin
+      readback_way_s20  <= readback_way_s19;
+      readback_slot_s20 <= readback_slot_s19;
+    end
+  end
 
   assign readback_s20 = bucket_s20[readback_way_s20][readback_slot_s20];
 
@@ -222,6 +262,27 @@ module chn_tuple_table_checker
       readback_s20
   ))
   else $error("table %0d: probe readback differs from the row read", TABLE_INDEX);
+
+  a_probe_hit_port_is_readback :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meta_probe_s20 |=> !tbl_rsv_hit_s21.hit
+      && tbl_rsv_hit_s21.prio == $past(
+      readback_s20.prio
+  ) && tbl_rsv_hit_s21.rule == $past(
+      readback_s20.rule
+  ))
+  else $error("table %0d: probe hit port differs from its readback entry", TABLE_INDEX);
+
+  a_header_hit_port_is_selected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meta_valid_s20 |=> tbl_rsv_hit_s21.hit == $past(
+      slot_hit_s20 != '0
+  ) && tbl_rsv_hit_s21.prio == $past(
+      selected_prio_s20
+  ) && tbl_rsv_hit_s21.rule == $past(
+      selected_rule_s20
+  ))
+  else $error("table %0d: header hit port differs from the selected slots", TABLE_INDEX);
 
   for (genvar way = 0; way < NUM_WAYS; way++) begin : g_probe_valid
     for (genvar slot = 0; slot < SLOTS_PER_BUCKET; slot++) begin : g_slot
@@ -288,7 +349,8 @@ module chn_tuple_table_checker
 
   a_miss_selects_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      meta_valid_s20 && (slot_hit_s20 == '0) |-> selected_entry_s20 == '0)
+      meta_valid_s20 && (slot_hit_s20 == '0) |-> selected_prio_s20 == '0
+      && selected_rule_s20 == '0)
   else $error("table %0d: a header miss selects an entry", TABLE_INDEX);
 
   a_header_probe_exclusive_s19 :
@@ -327,27 +389,28 @@ bind chn_tuple_table chn_tuple_table_checker #(
     .ROWS_PER_WAY(ROWS_PER_WAY),
     .TABLE_INDEX (TABLE_INDEX)
 ) u_tuple_table_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .meta_valid_s19    (hash_tbl_meta_s19.valid),
-    .meta_probe_s19    (hash_tbl_meta_s19.probe),
-    .row_s19           (hash_tbl_row_s19),
-    .key_s19           (hash_tbl_key_s19),
-    .mask              (hash_tbl_mask),
-    .eng_tbl_wr        (eng_tbl_wr),
-    .eng_tbl_sync_bits (eng_tbl_sync_bits),
-    .tbl_init_done     (tbl_init_done),
-    .meta_valid_s20    (meta_valid_s20),
-    .meta_probe_s20    (meta_probe_s20),
-    .key_equal_s20     (key_equal_s20),
-    .slot_hit_s20      (slot_hit_s20),
-    .forward_bits_s20  (forward_bits_s20),
-    .bucket_s20        (bucket_s20),
-    .selected_entry_s20(selected_entry_s20),
-    .meta_gen_s20      (meta_gen_s20),
-    .key_s20           (key_s20),
-    .readback_way_s20  (readback_way_s20),
-    .readback_slot_s20 (readback_slot_s20),
-    .tbl_rsv_hit_s21   (tbl_rsv_hit_s21),
-    .tbl_eng_rsp_s21   (tbl_eng_rsp_s21)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .meta_valid_s19   (hash_tbl_meta_s19.valid),
+    .meta_probe_s19   (hash_tbl_meta_s19.probe),
+    .row_s19          (hash_tbl_row_s19),
+    .readback_way_s19 (hash_tbl_readback_way_s19),
+    .readback_slot_s19(hash_tbl_readback_slot_s19),
+    .key_s19          (hash_tbl_key_s19),
+    .mask             (hash_tbl_mask),
+    .eng_tbl_wr       (eng_tbl_wr),
+    .eng_tbl_sync_bits(eng_tbl_sync_bits),
+    .tbl_init_done    (tbl_init_done),
+    .meta_valid_s20   (meta_valid_s20),
+    .meta_probe_s20   (meta_probe_s20),
+    .key_equal_s20    (key_equal_s20),
+    .slot_hit_s20     (slot_hit_s20),
+    .forward_bits_s20 (forward_bits_s20),
+    .bucket_s20       (bucket_s20),
+    .selected_prio_s20(selected_prio_s20),
+    .selected_rule_s20(selected_rule_s20),
+    .meta_gen_s20     (meta_gen_s20),
+    .key_s20          (key_s20),
+    .tbl_eng_rsp_s21  (tbl_eng_rsp_s21),
+    .tbl_rsv_hit_s21  (tbl_rsv_hit_s21)
 );

@@ -6,14 +6,14 @@ module chn_write_forward_checker
     parameter int unsigned NUM_TABLES   = NUM_TABLES_DEFAULT,
     parameter int unsigned ROWS_PER_WAY = ROWS_PER_WAY_DEFAULT
 ) (
-    input logic                                                        clk,
-    input logic                                                        rst_n,
-    input chn_meta_t                                                   hash_tbl_meta_s19,
-    input logic         [NUM_TABLES-1:0][     NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19,
-    input chn_tbl_wr_t                                                 eng_tbl_wr,
-    input logic         [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            eng_tbl_sync_bits,
-    input chn_tbl_fwd_t                                                fwd_tbl_wr_s20,
-    input logic         [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            fwd_tbl_sync_bits_s20
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input chn_meta_t                                                  hash_tbl_meta_s19,
+    input logic        [NUM_TABLES-1:0][     NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19,
+    input chn_tbl_wr_t                                                eng_tbl_wr,
+    input logic        [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            eng_tbl_sync_bits,
+    input chn_entry_t                                                 fwd_tbl_entry_s20,
+    input logic        [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            fwd_tbl_sync_bits_s20
 );
 
   // Header lookups since time zero that read a row at the edge that an engine
@@ -70,8 +70,8 @@ module chn_write_forward_checker
   a_copy_of_write :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       landing_wr.en
-  ) |-> fwd_tbl_wr_s20 == $past(
-      chn_tbl_fwd(landing_wr)
+  ) |-> fwd_tbl_entry_s20 == $past(
+      landing_wr.entry
   ) && fwd_tbl_sync_bits_s20 == $past(
       landing_sync_bits
   ))
@@ -98,6 +98,6 @@ bind chn_acl_top chn_write_forward_checker #(
     .hash_tbl_row_s19     (hash_tbl_row_s19),
     .eng_tbl_wr           (eng_tbl_wr),
     .eng_tbl_sync_bits    (eng_tbl_sync_bits),
-    .fwd_tbl_wr_s20       (fwd_tbl_wr_s20),
+    .fwd_tbl_entry_s20    (fwd_tbl_entry_s20),
     .fwd_tbl_sync_bits_s20(fwd_tbl_sync_bits_s20)
 );

@@ -30,7 +30,7 @@ module chn_mut_admission_init
     input  chn_key_t      [NUM_TABLES-1:0]                               hash_tbl_mask,
     input  chn_tbl_wr_t                                                  eng_tbl_wr,
     input  logic          [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            eng_tbl_sync_bits,
-    input  chn_tbl_fwd_t                                                 fwd_tbl_wr_s20,
+    input  chn_entry_t                                                   fwd_tbl_entry_s20,
     input  logic          [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0]            fwd_tbl_sync_bits_s20
 );
 
@@ -73,7 +73,7 @@ module chn_mut_admission_init
         .hash_tbl_mask             (hash_tbl_mask[table_index]),
         .eng_tbl_wr                (eng_tbl_wr),
         .eng_tbl_sync_bits         (eng_tbl_sync_bits[table_index]),
-        .fwd_tbl_wr_s20            (fwd_tbl_wr_s20),
+        .fwd_tbl_entry_s20         (fwd_tbl_entry_s20),
         .fwd_tbl_sync_bits_s20     (fwd_tbl_sync_bits_s20[table_index]),
         .tbl_rsv_hit_s21           (),
         .tbl_eng_rsp_s21           (),

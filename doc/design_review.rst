@@ -294,6 +294,64 @@ now proved.
        hit of the tracked slot); the table checker's assertions on the
        masked key and on every slot's key compare; the top-level tests of
        ``make test-top``. ``make pnr UNIT=chn_tuple_table``.
+   * - 25
+     - Unit layout of one tuple table with routed wire estimates: setup
+       failed from a bit of the masked key register of s20 into the s21
+       entry register. One register per key bit drove the compares of all
+       eight slots, whose macros sit in the two ways' bands of the die, and
+       the hit vector selected every bit of the entry, although a header
+       takes only the priority and rule of the hitting slot and a probe's
+       select comes from registers.
+     - high
+     - The s21 entry register is split. The probe's readback slot is
+       registered one-hot in s20 and selects the full entry, which loads
+       only on a probe. The hit vector, or the readback slot on a probe,
+       selects only the priority and rule for the hit port, 30 bits a slot
+       instead of 340. The masked key is registered once for each way and
+       kept apart in synthesis, so each copy can be placed in its own band.
+       The forward unit now copies only the entry and the sync bits. In unit
+       synthesis at WC before placement a table has 1,562 flops instead of
+       1,219, the worst path from a key register through the compare into
+       an s21 register has +925 ps instead of +813 ps (one buffer after the
+       select instead of four), and the worst slack of the unit is +586 ps
+       instead of +492 ps. The unit has not been laid out again.
+     - ``make formal`` (``chn_fv_forward``); the table checker's assertions
+       on each way's key register, the probe readback, and the hit port for
+       headers and probes; the table checker's assertion that the mask
+       changes only while the table holds no rule in either generation, and
+       the engine checker's that a descriptor changes only while no rule
+       spilled from its table is live; ``make test-top`` and ``make
+       test-eng``.
+   * - 26
+     - A read of the update engine and the register unit found no failing
+       case, but several rules that held only by construction and were
+       checked nowhere. The set-tuple decision reads an occupancy count that
+       trails the fills and frees by two cycles and is right only because
+       DECODE comes at least four cycles after DECIDE. The kick path drops a
+       push at KICK_BOUND_MAX without a word. The status word rules of the
+       interface and the staging registers around a refused push were
+       unchecked. The checker and the engine harness repeated the step codes
+       as bare numbers, and the sync write took its row from the response of
+       table 0. The overflow write bus was the worst path of the block in
+       synthesis before placement (+361.9 ps): the descriptor's mask was
+       decoded behind the bus register, ANDed with the key and sent with a
+       6-bit entry decode to the value and mask flops of all 64 entries.
+     - low
+     - The step type is declared in the engine package and named in the
+       checker and the harness. The sync write takes its row from the probe
+       register. The engine already masks every key it writes to the
+       overflow with the descriptor it sends (an overflow insert with the
+       command's, a spill with its table's, which no other command can
+       change in between), so the overflow stores the key as it comes. The
+       write port registers the expanded mask and a one-hot entry load
+       beside the bus, in the same cycle as before. Synthesis and layout
+       were not run again.
+     - The engine checker's assertions on the set-tuple decode, the
+       descriptor change, the occupancy bounds, the kick path, the status
+       word and the sync row; the register checker's and ``chn_fv_csr``'s
+       on the staging registers and KICK_BOUND; the overflow checker's on
+       the mask and the entry load of every entry write; ``make formal``,
+       ``make test-eng`` and ``make test-top``.
 
 Cases worked through and found sound: cuckoo moves with the copy written
 before the source is overwritten and both ways read in one cycle with write

@@ -227,6 +227,23 @@ module chn_fv_csr
     end
   end
 
+  // staging registers around a refused push
+  logic     push_refused_q;
+  chn_cmd_t staging_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_refused_q <= 1'b0;
+    end else begin
+      push_refused_q <= write_applied && write_word_q == WORD_CMD_PUSH
+          && 32'(cmd_level_q) == CMD_DEPTH;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    staging_prev_q <= u_csr.cmd_push_data;
+  end
+
   // ---------------------------------------------------------------------------
   // INTERRUPT MODEL
   // ---------------------------------------------------------------------------
@@ -278,6 +295,8 @@ module chn_fv_csr
       a_pop_empty :
       assert (!s_axil_rvalid || !pop_check_q
           || s_axil_rdata[CSR_DATA_W-1] == pop_valid_q && (pop_valid_q || s_axil_rdata == '0));
+      a_push_refused_keeps_staging : assert (!push_refused_q || u_csr.cmd_push_data == staging_prev_q);
+      a_kick_bound_limit : assert (u_csr.kick_bound_q <= KICK_BOUND_W'(KICK_BOUND_MAX));
     end
   end
 

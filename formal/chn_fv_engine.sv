@@ -5,6 +5,7 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module chn_fv_engine
   import chn_acl_pkg::*;
+  import chn_eng_pkg::*;
 #(
     parameter  int unsigned NUM_TABLES       = 4,
     parameter  int unsigned ROWS_PER_WAY     = 32,
@@ -35,26 +36,6 @@ module chn_fv_engine
     input logic           [                 1:0]               track_slot,
     input chn_entry_t                                          track_entry_at_reset
 );
-
-  // step encodings of the engine, in declaration order
-  localparam logic [4:0] STEP_INIT = 5'd0;
-  localparam logic [4:0] STEP_IDLE = 5'd1;
-  localparam logic [4:0] STEP_DECODE = 5'd2;
-  localparam logic [4:0] STEP_PROBE = 5'd3;
-  localparam logic [4:0] STEP_DECIDE = 5'd4;
-  localparam logic [4:0] STEP_KICK_PROBE = 5'd5;
-  localparam logic [4:0] STEP_KICK_CHECK = 5'd6;
-  localparam logic [4:0] STEP_KICK_DECIDE = 5'd7;
-  localparam logic [4:0] STEP_SPILL = 5'd8;
-  localparam logic [4:0] STEP_MOVE_ISSUE = 5'd9;
-  localparam logic [4:0] STEP_MOVE_READ = 5'd10;
-  localparam logic [4:0] STEP_MOVE_WRITE = 5'd11;
-  localparam logic [4:0] STEP_MOVE_LAST = 5'd12;
-  localparam logic [4:0] STEP_WRITE = 5'd13;
-  localparam logic [4:0] STEP_DRAIN = 5'd14;
-  localparam logic [4:0] STEP_SYNC = 5'd15;
-  localparam logic [4:0] STEP_SYNC_WAIT = 5'd16;
-  localparam logic [4:0] STEP_STATUS = 5'd17;
 
   localparam int unsigned SINCE_W = $clog2(DRAIN_CYCLES + 1);
   localparam int unsigned DIRTY_COUNT_W = $clog2(ROWS_PER_WAY + 1);
@@ -304,7 +285,7 @@ module chn_fv_engine
   // ---------------------------------------------------------------------------
   // Every step change goes down this order except the three loops: the kick
   // walk, the moves and the sync rows, each with its own bound.
-  function automatic logic [4:0] step_rank(logic [4:0] step_value);
+  function automatic logic [4:0] step_rank(chn_eng_step_e step_value);
     logic [4:0] order;
     case (step_value)
       STEP_DECODE:      order = 5'd16;
@@ -328,11 +309,11 @@ module chn_fv_engine
     return order;
   endfunction
 
-  logic [              4:0] step;
-  logic [              4:0] step_prev_q;
+  chn_eng_step_e            step;
+  chn_eng_step_e            step_prev_q;
   logic [ KICK_BOUND_W-1:0] kick_steps_prev_q;
   logic [ KICK_BOUND_W-1:0] kick_bound_prev_q;
-  logic [              6:0] move_index_prev_q;
+  logic [ PATH_INDEX_W-1:0] move_index_prev_q;
   logic [ ROWS_PER_WAY-1:0] dirty_prev_q;
   logic [DIRTY_COUNT_W-1:0] dirty_count;
   logic [DIRTY_COUNT_W-1:0] dirty_at_issue_q;
@@ -582,7 +563,7 @@ module chn_fv_engine
 
   assign probe = u_engine.probe_q;
   assign path_length = u_engine.u_kick.u_kick_path.length_q;
-  assign last_path_way = u_engine.u_kick.u_kick_path.entry_q[7'(path_length-1'b1)].way;
+  assign last_path_way = u_engine.u_kick.u_kick_path.entry_q[PATH_INDEX_W'(path_length-1'b1)].way;
   assign move_dest = u_engine.move_dest;
   assign path_read_loc = u_engine.path_read_loc;
   assign rsp_valid = u_engine.u_response.rsp_q.valid;

@@ -301,13 +301,15 @@ package chn_acl_pkg;
   // A sync write copies, in every entry, the other generation bit into the
   // one named by valid_en.
   typedef struct packed {
-    logic                   en;
-    logic                   sync;
-    logic [OVF_INDEX_W-1:0] index;
-    logic                   entry_en;  // value, descriptor, priority, rule index
-    logic [NUM_GENS-1:0]    valid_en;
-    chn_desc_t              desc;
-    chn_entry_t             entry;
+    logic                            en;
+    logic                            sync;
+    logic [OVF_INDEX_W-1:0]          index;
+    logic                            entry_en;    // value, descriptor, priority, rule index
+    logic [NUM_GENS-1:0]             valid_en;
+    chn_desc_t                       desc;
+    chn_entry_t                      entry;
+    chn_key_t                        mask;        // chn_desc_mask(desc)
+    logic [MAX_OVERFLOW_ENTRIES-1:0] entry_load;  // one-hot entry of an entry write
   } chn_ovf_wr_t;
 
   // ---------------------------------------------------------------------------

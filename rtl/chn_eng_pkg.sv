@@ -5,6 +5,29 @@ package chn_eng_pkg;
 
   localparam int unsigned FIND_W = 256;  // widest vector searched
   localparam int unsigned FIND_INDEX_W = $clog2(FIND_W);
+  localparam int unsigned PATH_INDEX_W = $clog2(KICK_BOUND_MAX);  // kick path position
+
+  // Engine steps. The bound checker and the formal harness name them through this type.
+  typedef enum logic [4:0] {
+    STEP_INIT,
+    STEP_IDLE,
+    STEP_DECODE,
+    STEP_PROBE,
+    STEP_DECIDE,
+    STEP_KICK_PROBE,
+    STEP_KICK_CHECK,
+    STEP_KICK_DECIDE,
+    STEP_SPILL,
+    STEP_MOVE_ISSUE,
+    STEP_MOVE_READ,
+    STEP_MOVE_WRITE,
+    STEP_MOVE_LAST,
+    STEP_WRITE,
+    STEP_DRAIN,
+    STEP_SYNC,
+    STEP_SYNC_WAIT,
+    STEP_STATUS
+  } chn_eng_step_e;
 
   // lowest set bit, zero when none is set
   function automatic logic [FIND_INDEX_W-1:0] first_set(logic [FIND_W-1:0] vector);

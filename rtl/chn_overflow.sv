@@ -11,7 +11,9 @@ module chn_overflow
     /* verilator lint_on UNUSEDSIGNAL */
     input  chn_key_t                                         hash_ovf_key_s17,
     input  chn_desc_t                                        hash_ovf_desc_s17,
+    /* verilator lint_off UNUSEDSIGNAL */  // entry_en, carried by entry_load
     input  chn_ovf_wr_t                                      eng_ovf_wr,
+    /* verilator lint_on UNUSEDSIGNAL */
     output chn_hit_t                                         ovf_rsv_hit_s21,
     output logic        [OVERFLOW_ENTRIES-1:0]               ovf_eng_match_s21,
     output logic        [OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0] ovf_eng_valid
@@ -62,14 +64,12 @@ module chn_overflow
   // ---------------------------------------------------------------------------
   // ENTRIES AND COMPARE
   // ---------------------------------------------------------------------------
-  chn_key_t                        write_mask;
   logic                            write_sync;
   logic     [OVERFLOW_ENTRIES-1:0] entry_hit_s17;
   logic     [OVERFLOW_ENTRIES-1:0] entry_match_s17;
   logic     [OVERFLOW_ENTRIES-1:0] entry_hit_s18;
   chn_hit_t [          LEAVES-1:0] leaf_s18;
 
-  assign write_mask = chn_desc_mask(eng_ovf_wr.desc);
   assign write_sync = eng_ovf_wr.en && eng_ovf_wr.sync;
 
   for (genvar entry = 0; entry < OVERFLOW_ENTRIES; entry++) begin : g_entry
@@ -80,11 +80,12 @@ module chn_overflow
 
     assign selected = eng_ovf_wr.en && !eng_ovf_wr.sync && (int'(eng_ovf_wr.index) == entry);
 
-    // rule fields
+    // The engine writes every key masked by the descriptor it sends, so the
+    // value is stored as it comes.
     always_ff @(posedge clk) begin
-      if (selected && eng_ovf_wr.entry_en) begin
-        rule_q.value <= eng_ovf_wr.entry.key & write_mask;
-        rule_q.mask  <= write_mask;
+      if (eng_ovf_wr.entry_load[entry]) begin
+        rule_q.value <= eng_ovf_wr.entry.key;
+        rule_q.mask  <= eng_ovf_wr.mask;
         rule_q.desc  <= eng_ovf_wr.desc;
         rule_q.prio  <= eng_ovf_wr.entry.prio;
         rule_q.rule  <= eng_ovf_wr.entry.rule;

@@ -39,7 +39,6 @@ module chn_update_engine
 );
 
   localparam int unsigned ROW_BITS = $clog2(ROWS_PER_WAY);
-  localparam int unsigned PATH_INDEX_W = $clog2(KICK_BOUND_MAX);
 
   if (NUM_TABLES < 1 || NUM_TABLES > MAX_TABLES) begin : g_bad_tables
     $error("chn_update_engine: NUM_TABLES out of range");
@@ -52,60 +51,39 @@ module chn_update_engine
     $error("chn_update_engine: OVERFLOW_ENTRIES out of range");
   end
 
-  typedef enum logic [4:0] {
-    STEP_INIT,
-    STEP_IDLE,
-    STEP_DECODE,
-    STEP_PROBE,
-    STEP_DECIDE,
-    STEP_KICK_PROBE,
-    STEP_KICK_CHECK,
-    STEP_KICK_DECIDE,
-    STEP_SPILL,
-    STEP_MOVE_ISSUE,
-    STEP_MOVE_READ,
-    STEP_MOVE_WRITE,
-    STEP_MOVE_LAST,
-    STEP_WRITE,
-    STEP_DRAIN,
-    STEP_SYNC,
-    STEP_SYNC_WAIT,
-    STEP_STATUS
-  } eng_step_e;
-
   // ---------------------------------------------------------------------------
   // STEP AND PROBE REGISTERS
   // ---------------------------------------------------------------------------
-  eng_step_e                step_q;
-  eng_step_e                step_d;
-  logic                     probe_valid_q;
-  chn_probe_t               probe_q;
+  chn_eng_step_e               step_q;
+  chn_eng_step_e               step_d;
+  logic                        probe_valid_q;
+  chn_probe_t                  probe_q;
 
   // ---------------------------------------------------------------------------
   // COMMAND, DECODE AND STATUS
   // ---------------------------------------------------------------------------
-  logic                     cmd_accept;
-  logic       [  TAG_W-1:0] cmd_tag;
-  logic       [TABLE_W-1:0] cmd_table_id;
-  chn_desc_t                cmd_desc;
-  logic                     gen;
-  logic                     shadow;
-  logic                     is_table_insert;
-  logic                     is_table_delete;
-  logic                     is_ovf_insert;
-  logic                     is_set_tuple;
-  logic                     is_commit;
-  logic                     uses_table;
-  logic                     cmd_invalid;
-  logic       [TABLE_W-1:0] table_index;
-  chn_desc_t                table_desc;
-  chn_desc_t                probe_desc;
-  chn_key_t                 masked_key;
-  logic                     new_entry_load;
-  chn_entry_t               new_entry;
-  logic                     desc_load;
-  logic                     sts_load;
-  chn_sts_t                 sts_d;
+  logic                        cmd_accept;
+  logic          [  TAG_W-1:0] cmd_tag;
+  logic          [TABLE_W-1:0] cmd_table_id;
+  chn_desc_t                   cmd_desc;
+  logic                        gen;
+  logic                        shadow;
+  logic                        is_table_insert;
+  logic                        is_table_delete;
+  logic                        is_ovf_insert;
+  logic                        is_set_tuple;
+  logic                        is_commit;
+  logic                        uses_table;
+  logic                        cmd_invalid;
+  logic          [TABLE_W-1:0] table_index;
+  chn_desc_t                   table_desc;
+  chn_desc_t                   probe_desc;
+  chn_key_t                    masked_key;
+  logic                        new_entry_load;
+  chn_entry_t                  new_entry;
+  logic                        desc_load;
+  logic                        sts_load;
+  chn_sts_t                    sts_d;
 
   assign cmd_accept = csr_eng_cmd_valid && eng_csr_cmd_ready;
   assign shadow = !gen;
@@ -276,7 +254,7 @@ module chn_update_engine
       .tbl_wr           (tbl_wr_d),
       .ovf_wr           (ovf_wr_d),
       .sync_load        (sync_load),
-      .sync_row_s21     (tbl_eng_rsp_s21[0].row[0]),
+      .sync_row         (probe_q.row),
       .sync_valid_s21   (sync_valid_s21),
       .eng_tbl_wr       (eng_tbl_wr),
       .eng_tbl_sync_bits(eng_tbl_sync_bits),
@@ -675,13 +653,14 @@ module chn_update_engine
     unique case (step_q)
       STEP_INIT: eng_state = ENG_INIT;
       STEP_IDLE: eng_state = ENG_IDLE;
+      STEP_DECODE, STEP_PROBE, STEP_DECIDE: eng_state = ENG_PROBE;
       STEP_KICK_PROBE, STEP_KICK_CHECK, STEP_KICK_DECIDE: eng_state = ENG_KICK;
       STEP_MOVE_ISSUE, STEP_MOVE_READ, STEP_MOVE_WRITE, STEP_MOVE_LAST: eng_state = ENG_MOVE;
       STEP_SPILL, STEP_WRITE: eng_state = ENG_WRITE;
       STEP_DRAIN: eng_state = ENG_DRAIN;
       STEP_SYNC, STEP_SYNC_WAIT: eng_state = ENG_SYNC;
       STEP_STATUS: eng_state = ENG_STATUS;
-      default: eng_state = ENG_PROBE;
+      default: eng_state = ENG_IDLE;
     endcase
   end
 

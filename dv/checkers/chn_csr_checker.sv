@@ -26,6 +26,8 @@ module chn_csr_checker
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                          irq,
     input logic                                          write_push,
+    input chn_cmd_t                                      cmd_push_data,
+    input logic     [    KICK_BOUND_W-1:0]               csr_eng_kick_bound,
     input logic                                          cmd_push,
     input logic                                          cmd_pop,
     input logic                                          cmd_empty,
@@ -130,6 +132,14 @@ module chn_csr_checker
   a_push_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_push && !cmd_full |=> s_axil_bvalid && s_axil_bresp == RESP_OKAY);
+
+  a_push_refused_keeps_staging :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_push && cmd_full |=> $stable(cmd_push_data));
+
+  a_kick_bound_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      csr_eng_kick_bound <= KICK_BOUND_W'(KICK_BOUND_MAX));
 
   // ---------------------------------------------------------------------------
   // COMMAND FIFO

@@ -55,6 +55,21 @@ module chn_overflow_checker
       && 32'(eng_ovf_wr.index) < OVERFLOW_ENTRIES
       |-> ovf_eng_valid[eng_ovf_wr.index] == '0);
 
+  // The entries take the key and the mask as they come, so every entry write
+  // must carry a key masked by its own descriptor and load exactly its entry.
+  logic entry_write;
+
+  assign entry_write = eng_ovf_wr.en && !eng_ovf_wr.sync && eng_ovf_wr.entry_en;
+
+  a_write_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      entry_write |-> eng_ovf_wr.mask == chn_desc_mask(eng_ovf_wr.desc)
+          && (eng_ovf_wr.entry.key & eng_ovf_wr.mask) == eng_ovf_wr.entry.key);
+
+  a_write_entry_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_ovf_wr.entry_load == (entry_write ? MAX_OVERFLOW_ENTRIES'(1) << eng_ovf_wr.index : '0));
+
   // ---------------------------------------------------------------------------
   // BEST HIT
   // ---------------------------------------------------------------------------

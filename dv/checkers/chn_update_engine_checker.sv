@@ -4,25 +4,31 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module chn_update_engine_checker
   import chn_acl_pkg::*;
+  import chn_eng_pkg::*;
 #(
-    parameter int unsigned NUM_TABLES   = NUM_TABLES_DEFAULT,
-    parameter int unsigned ROWS_PER_WAY = ROWS_PER_WAY_DEFAULT
+    parameter int unsigned NUM_TABLES       = NUM_TABLES_DEFAULT,
+    parameter int unsigned ROWS_PER_WAY     = ROWS_PER_WAY_DEFAULT,
+    parameter int unsigned OVERFLOW_ENTRIES = OVERFLOW_ENTRIES_DEFAULT
 ) (
     input logic                              clk,
     input logic                              rst_n,
     input logic                              init_done,
     input logic                              csr_eng_cmd_valid,
     input logic                              eng_csr_cmd_ready,
+    input chn_cmd_t                          csr_eng_cmd,
     input logic                              eng_csr_sts_valid,
     input logic                              csr_eng_sts_ready,
     input chn_sts_t                          eng_csr_sts,
+    input logic [NUM_TABLES-1:0][OCC_W-1:0]  eng_csr_occupancy,
     input logic                              eng_hash_probe_valid,
     input logic                              hash_eng_probe_ready,
     input chn_probe_t                        eng_hash_probe,
     input logic                              eng_adm_probe_waiting,
     input logic                              probe_rsp_valid_s21,
+    input chn_probe_rsp_t [  NUM_TABLES-1:0] tbl_eng_rsp_s21,
     input chn_tbl_wr_t                       eng_tbl_wr,
     input chn_ovf_wr_t                       eng_ovf_wr,
+    input logic [OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0] ovf_eng_valid,
     input logic                              eng_gen,
     input chn_desc_t      [  NUM_TABLES-1:0] eng_tbl_desc,
     input chn_eng_state_e                    eng_state,
@@ -31,14 +37,22 @@ module chn_update_engine_checker
     input logic           [KICK_BOUND_W-1:0] path_length,
     input logic           [KICK_BOUND_W-1:0] kick_steps,
     input logic           [KICK_BOUND_W-1:0] kick_bound,
-    input logic           [             6:0] move_index_q,
+    input logic           [PATH_INDEX_W-1:0] move_index_q,
+    input logic                              path_push,
+    input logic                              path_clear,
+    input logic [NUM_WAYS-1:0][ROW_W-1:0]    rsp_row,
     input logic           [     TABLE_W-1:0] cmd_table_id,
     input logic                              is_commit,
     input chn_entry_t                        rsp_readback,
     input chn_slot_loc_t                     path_read_loc,
     input chn_slot_loc_t                     move_dest,
-    input logic           [             4:0] step,                   // step_q
-    input logic           [             4:0] step_next               // step_d
+    input logic                              occ_fill,
+    input logic                              occ_free,
+    input logic                              sync_load,
+    input logic [NUM_TABLES-1:0][SLOTS_PER_ROW-1:0][NUM_GENS-1:0] sync_valid_s21,
+    input logic           [  MAX_TABLES-1:0] spill_held,
+    input chn_eng_step_e                     step,                   // step_q
+    input chn_eng_step_e                     step_next               // step_d
 );
 
   localparam int unsigned ROW_BITS = $clog2(ROWS_PER_WAY);
@@ -46,29 +60,9 @@ module chn_update_engine_checker
   localparam int unsigned DIRTY_COUNT_W = $clog2(ROWS_PER_WAY + 1);
   localparam int unsigned SYNC_WAIT_MAX = 4;  // cycles in one sync step
 
-  // engine steps, in the order of their declaration in the engine
-  localparam logic [4:0] STEP_INIT = 5'd0;
-  localparam logic [4:0] STEP_IDLE = 5'd1;
-  localparam logic [4:0] STEP_DECODE = 5'd2;
-  localparam logic [4:0] STEP_PROBE = 5'd3;
-  localparam logic [4:0] STEP_DECIDE = 5'd4;
-  localparam logic [4:0] STEP_KICK_PROBE = 5'd5;
-  localparam logic [4:0] STEP_KICK_CHECK = 5'd6;
-  localparam logic [4:0] STEP_KICK_DECIDE = 5'd7;
-  localparam logic [4:0] STEP_SPILL = 5'd8;
-  localparam logic [4:0] STEP_MOVE_ISSUE = 5'd9;
-  localparam logic [4:0] STEP_MOVE_READ = 5'd10;
-  localparam logic [4:0] STEP_MOVE_WRITE = 5'd11;
-  localparam logic [4:0] STEP_MOVE_LAST = 5'd12;
-  localparam logic [4:0] STEP_WRITE = 5'd13;
-  localparam logic [4:0] STEP_DRAIN = 5'd14;
-  localparam logic [4:0] STEP_SYNC = 5'd15;
-  localparam logic [4:0] STEP_SYNC_WAIT = 5'd16;
-  localparam logic [4:0] STEP_STATUS = 5'd17;
-
   // Step changes go down this order except in the kick walk, the moves and
   // the sync rows.
-  function automatic logic [4:0] step_rank(logic [4:0] step_value);
+  function automatic logic [4:0] step_rank(chn_eng_step_e step_value);
     logic [4:0] order;
     case (step_value)
       STEP_DECODE:      order = 5'd16;
@@ -94,7 +88,7 @@ module chn_update_engine_checker
 
   logic                              tbl_sync;
   logic                              ovf_sync;
-  logic                              entry_write;
+  logic                              table_entry_write;
   logic                              probe_accept;
   logic                              probe_stall;
   logic                              sts_stall;
@@ -105,7 +99,7 @@ module chn_update_engine_checker
   logic                              probe_stall_q;
   logic                              sts_stall_q;
   logic                              tbl_sync_q;
-  logic                              entry_write_q;
+  logic                              table_entry_write_q;
   logic                              desc_changed_q;
   chn_probe_t                        probe_prev_q;
   chn_sts_t                          sts_prev_q;
@@ -116,7 +110,7 @@ module chn_update_engine_checker
 
   assign tbl_sync = eng_tbl_wr.en && eng_tbl_wr.sync;
   assign ovf_sync = eng_ovf_wr.en && eng_ovf_wr.sync;
-  assign entry_write = eng_tbl_wr.en && !eng_tbl_wr.sync;
+  assign table_entry_write = eng_tbl_wr.en && !eng_tbl_wr.sync;
   assign probe_accept = eng_hash_probe_valid && hash_eng_probe_ready;
   assign probe_stall = eng_hash_probe_valid && !hash_eng_probe_ready;
   assign sts_stall = eng_csr_sts_valid && !csr_eng_sts_ready;
@@ -133,7 +127,7 @@ module chn_update_engine_checker
       probe_stall_q <= 1'b0;
       sts_stall_q <= 1'b0;
       tbl_sync_q <= 1'b0;
-      entry_write_q <= 1'b0;
+      table_entry_write_q <= 1'b0;
       desc_changed_q <= 1'b0;
       desc_prev_q <= '0;
       state_prev_q <= ENG_INIT;
@@ -149,7 +143,7 @@ module chn_update_engine_checker
       probe_stall_q <= probe_stall;
       sts_stall_q <= sts_stall;
       tbl_sync_q <= tbl_sync;
-      entry_write_q <= entry_write;
+      table_entry_write_q <= table_entry_write;
       desc_changed_q <= desc_changed;
       desc_prev_q <= eng_tbl_desc;
       state_prev_q <= eng_state;
@@ -173,10 +167,10 @@ module chn_update_engine_checker
   logic                              source_copied_q;
   logic                              copy_write;
   chn_slot_loc_t                     source_q;
-  logic          [              4:0] step_prev_q;
+  chn_eng_step_e                     step_prev_q;
   logic          [ KICK_BOUND_W-1:0] kick_steps_prev_q;
   logic          [ KICK_BOUND_W-1:0] kick_bound_prev_q;
-  logic          [              6:0] move_index_prev_q;
+  logic          [ PATH_INDEX_W-1:0] move_index_prev_q;
   logic          [DIRTY_COUNT_W-1:0] dirty_count;
   logic          [DIRTY_COUNT_W-1:0] dirty_at_issue_q;
   logic                              sync_issued_q;
@@ -194,7 +188,7 @@ module chn_update_engine_checker
       || step == STEP_KICK_DECIDE || step == STEP_SPILL || step == STEP_MOVE_ISSUE
       || step == STEP_MOVE_WRITE || step == STEP_MOVE_LAST || step == STEP_WRITE;
   assign dirty_count = DIRTY_COUNT_W'($countones(dirty_rows));
-  assign copy_write = step_prev_q == STEP_MOVE_WRITE && entry_write && eng_tbl_wr.entry_en
+  assign copy_write = step_prev_q == STEP_MOVE_WRITE && table_entry_write && eng_tbl_wr.entry_en
       && eng_tbl_wr.valid_en == '1 && eng_tbl_wr.entry == rsp_readback;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,12 +333,24 @@ module chn_update_engine_checker
   assert property (@(posedge clk) disable iff (!rst_n) tbl_sync_q |-> !dirty_rows[write_row_q]);
 
   a_entry_write_marks_dirty :
-  assert property (@(posedge clk) disable iff (!rst_n) entry_write_q |-> dirty_rows[write_row_q]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_entry_write_q |-> dirty_rows[write_row_q]);
 
   a_sync_probes_dirty_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_state == ENG_SYNC && eng_hash_probe_valid
       |-> eng_hash_probe.row_mode && dirty_rows[eng_hash_probe.row[ROW_BITS-1:0]]);
+
+  // The sync write takes its row from the probe register. That register must
+  // still hold the row the tables answered, and the row must be dirty while
+  // the write is on the bus.
+  a_sync_row_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sync_load |-> eng_hash_probe.row_mode && tbl_eng_rsp_s21[0].row[0] == eng_hash_probe.row);
+
+  a_sync_row_dirty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tbl_sync |-> 32'(eng_tbl_wr.row) < ROWS_PER_WAY && dirty_rows[eng_tbl_wr.row[ROW_BITS-1:0]]);
 
   a_sync_ends_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -365,10 +371,204 @@ module chn_update_engine_checker
   a_bound_within_max :
   assert property (@(posedge clk) disable iff (!rst_n) kick_bound <= KICK_BOUND_W'(KICK_BOUND_MAX));
 
+  // The path store drops a push at KICK_BOUND_MAX without a word, and its
+  // membership check only works on distinct locations, so both are kept here
+  // in a copy of the path.
+  chn_slot_loc_t [KICK_BOUND_MAX-1:0] path_copy_q;
+  logic          [  KICK_BOUND_W-1:0] path_copy_length_q;
+  chn_slot_loc_t                      push_loc;
+  logic                               push_on_path;
+
+  assign push_loc = '{
+          way: eng_hash_probe.readback_way,
+          row: rsp_row[eng_hash_probe.readback_way],
+          slot: eng_hash_probe.readback_slot
+      };
+
+  always_comb begin
+    push_on_path = 1'b0;
+    for (int unsigned index = 0; index < KICK_BOUND_MAX; index++) begin
+      if (index < 32'(path_copy_length_q) && path_copy_q[index] == push_loc) begin
+        push_on_path = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      path_copy_length_q <= '0;
+    end else if (path_clear) begin
+      path_copy_length_q <= '0;
+    end else if (path_push && path_copy_length_q < KICK_BOUND_W'(KICK_BOUND_MAX)) begin
+      path_copy_length_q <= path_copy_length_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (path_push && !path_clear && path_copy_length_q < KICK_BOUND_W'(KICK_BOUND_MAX)) begin
+      path_copy_q[path_copy_length_q[PATH_INDEX_W-1:0]] <= push_loc;
+    end
+  end
+
+  a_path_push_new_location :
+  assert property (@(posedge clk) disable iff (!rst_n) path_push |-> !push_on_path);
+
+  a_path_push_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      path_push |-> path_length < KICK_BOUND_W'(KICK_BOUND_MAX));
+
+  a_path_length_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) path_length == path_copy_length_q);
+
   // The mask registers in mask-and-hash follow a descriptor one cycle later.
   a_desc_settles_before_probe :
   assert property (@(posedge clk) disable iff (!rst_n)
       desc_changed || desc_changed_q |-> !eng_hash_probe_valid);
+
+  // A set tuple needs its table empty, counting the rules spilled from it into
+  // the overflow array. The tuple table checkers see the table rows, and the
+  // spilled rules are seen only here. A SPILLED status names the entry, which
+  // stays the table's until both its generation bits are clear.
+  logic [OVERFLOW_ENTRIES-1:0]              spill_owned_q;
+  logic [OVERFLOW_ENTRIES-1:0][TABLE_W-1:0] spill_table_q;
+  logic [OVERFLOW_ENTRIES-1:0]              ovf_live_q;
+  logic [      NUM_TABLES-1:0]              spill_live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_owned_q <= '0;
+      ovf_live_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < OVERFLOW_ENTRIES; entry++) begin
+        ovf_live_q[entry] <= ovf_eng_valid[entry] != '0;
+        if (eng_csr_sts_valid && csr_eng_sts_ready && eng_csr_sts.code == STS_SPILLED
+            && 32'(eng_csr_sts.row) == entry) begin
+          spill_owned_q[entry] <= 1'b1;
+          spill_table_q[entry] <= eng_csr_sts.table_id;
+        end else if (ovf_live_q[entry] && ovf_eng_valid[entry] == '0) begin
+          spill_owned_q[entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    spill_live = '0;
+    for (int unsigned entry = 0; entry < OVERFLOW_ENTRIES; entry++) begin
+      if (spill_owned_q[entry] && ovf_eng_valid[entry] != '0
+          && 32'(spill_table_q[entry]) < NUM_TABLES) begin
+        spill_live[spill_table_q[entry]] = 1'b1;
+      end
+    end
+  end
+
+  // A set tuple decides on an occupancy count that follows a fill or free by
+  // two cycles and on spill flags that follow the overflow bus by one. The
+  // decision holds only because DECODE comes at least four cycles after
+  // DECIDE, so nothing may be in flight at the decode.
+  logic [TAG_W-1:0]   cmd_tag_q;
+  logic [TABLE_W-1:0] cmd_table_q;
+  logic [3:0]         cmd_opcode_q;
+  logic               occ_event_q;
+  logic               sync_load_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occ_event_q <= 1'b0;
+      sync_load_q <= 1'b0;
+    end else begin
+      occ_event_q <= occ_fill || occ_free;
+      sync_load_q <= sync_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_accept) begin
+      cmd_tag_q    <= csr_eng_cmd.tag;
+      cmd_table_q  <= csr_eng_cmd.table_id;
+      cmd_opcode_q <= csr_eng_cmd.opcode;
+    end
+  end
+
+  a_set_tuple_decode_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      step == STEP_DECODE && cmd_opcode_q == OP_SET_TUPLE
+      |-> !occ_fill && !occ_free && !occ_event_q && !sync_load && !sync_load_q
+          && !eng_tbl_wr.en && !eng_ovf_wr.en);
+
+  for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_desc
+    a_desc_change_when_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eng_tbl_desc[table_index] != desc_prev_q[table_index]
+        |-> $past(eng_csr_occupancy[table_index] == '0 && !spill_held[table_index]))
+    else $error("table %0d: descriptor changed while the table held a rule", table_index);
+
+    a_desc_change_without_spill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        eng_tbl_desc[table_index] != desc_prev_q[table_index] |-> !$past(
+        spill_live[table_index]
+    ))
+    else $error("table %0d: descriptor changed while a rule spilled from it is live", table_index);
+  end
+
+  // ---------------------------------------------------------------------------
+  // OCCUPANCY
+  // ---------------------------------------------------------------------------
+  // Fills and frees reach the counts a cycle after the step that makes them.
+  localparam int unsigned TABLE_SLOTS = SLOTS_PER_ROW * ROWS_PER_WAY;
+
+  logic                                occ_fill_q;
+  logic                                occ_free_q;
+  logic [     TABLE_W-1:0]             occ_table_q;
+  logic [  NUM_TABLES-1:0][OCC_W-1:0]  sync_freed;  // slots left with the shadow bit only
+  logic [  NUM_TABLES-1:0][OCC_W-1:0]  sync_freed_q;
+
+  always_comb begin
+    sync_freed = '0;
+    for (int unsigned table_index = 0; table_index < NUM_TABLES; table_index++) begin
+      for (int unsigned slot = 0; slot < SLOTS_PER_ROW; slot++) begin
+        if (sync_load && sync_valid_s21[table_index][slot] == (NUM_GENS'(1) << !eng_gen)) begin
+          sync_freed[table_index] = sync_freed[table_index] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occ_fill_q   <= 1'b0;
+      occ_free_q   <= 1'b0;
+      sync_freed_q <= '0;
+    end else begin
+      occ_fill_q   <= occ_fill;
+      occ_free_q   <= occ_free;
+      sync_freed_q <= sync_freed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    occ_table_q <= cmd_table_id;
+  end
+
+  for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_occupancy
+    logic             selected;
+    logic [OCC_W-1:0] removed;
+
+    assign selected = occ_table_q == TABLE_W'(table_index);
+    assign removed  = sync_freed_q[table_index] + OCC_W'(selected && occ_free_q);
+
+    a_occupancy_within_table :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(eng_csr_occupancy[table_index]) <= TABLE_SLOTS);
+
+    a_occupancy_fill_below_max :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        selected && occ_fill_q |-> 32'(eng_csr_occupancy[table_index]) < TABLE_SLOTS);
+
+    a_occupancy_free_when_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        removed != '0 |-> eng_csr_occupancy[table_index] >= removed);
+  end
 
   // ---------------------------------------------------------------------------
   // MOVES
@@ -381,7 +581,7 @@ module chn_update_engine_checker
   a_move_writes_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       step == STEP_MOVE_WRITE
-      |=> entry_write && eng_tbl_wr.entry_en && eng_tbl_wr.valid_en == '1
+      |=> table_entry_write && eng_tbl_wr.entry_en && eng_tbl_wr.valid_en == '1
           && eng_tbl_wr.entry == $past(
       rsp_readback
   ) && eng_tbl_wr.table_id == $past(
@@ -423,6 +623,46 @@ module chn_update_engine_checker
 
   a_status_for_command :
   assert property (@(posedge clk) disable iff (!rst_n) sts_push |-> outstanding_q);
+
+  // ---------------------------------------------------------------------------
+  // STATUS WORD
+  // ---------------------------------------------------------------------------
+  logic table_command;
+  logic insert_result;
+  logic delete_result;
+  logic location_zero;
+
+  assign table_command = cmd_opcode_q == OP_TABLE_INSERT || cmd_opcode_q == OP_TABLE_DELETE
+      || cmd_opcode_q == OP_SET_TUPLE;
+  assign insert_result = (cmd_opcode_q == OP_TABLE_INSERT
+      && (eng_csr_sts.code == STS_OK || eng_csr_sts.code == STS_SPILLED))
+      || (cmd_opcode_q == OP_OVF_INSERT && eng_csr_sts.code == STS_OK);
+  assign delete_result = (cmd_opcode_q == OP_TABLE_DELETE || cmd_opcode_q == OP_OVF_DELETE)
+      && eng_csr_sts.code == STS_OK;
+  assign location_zero = !eng_csr_sts.overflow && !eng_csr_sts.way && eng_csr_sts.slot == '0
+      && eng_csr_sts.row == '0;
+
+  a_status_word_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) sts_push |-> eng_csr_sts.tag == cmd_tag_q);
+
+  a_status_word_location_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sts_push && !insert_result && !delete_result |-> location_zero);
+
+  a_status_word_table :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sts_push |-> eng_csr_sts.table_id == (table_command ? cmd_table_q : '0));
+
+  a_status_word_overflow_location :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sts_push && eng_csr_sts.overflow
+      |-> !eng_csr_sts.way && eng_csr_sts.slot == '0 && 32'(eng_csr_sts.row) < OVERFLOW_ENTRIES);
+
+  a_status_word_overflow_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sts_push && (insert_result || delete_result) && cmd_opcode_q != OP_TABLE_DELETE
+      |-> eng_csr_sts.overflow == (cmd_opcode_q == OP_OVF_INSERT || cmd_opcode_q == OP_OVF_DELETE
+          || eng_csr_sts.code == STS_SPILLED));
 
   // The engine reaches the status: steps go down the rank order except in
   // three loops that each count down, and every step ends.
@@ -501,8 +741,9 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind chn_update_engine chn_update_engine_checker #(
-    .NUM_TABLES  (NUM_TABLES),
-    .ROWS_PER_WAY(ROWS_PER_WAY)
+    .NUM_TABLES      (NUM_TABLES),
+    .ROWS_PER_WAY    (ROWS_PER_WAY),
+    .OVERFLOW_ENTRIES(OVERFLOW_ENTRIES)
 ) u_checker (
     .*,
     .step     (step_q),

@@ -33,7 +33,8 @@ TOP_SIZE := 16_128_64
 RANGE_SIZES := 4_32_16 4_256_64
 RANGE_TESTS := random_lookup:1 counters:1 reset_midtraffic:1 kick_invariants:1
 TOP_TESTS ?= $(addprefix $(TOP_SIZE):,six_rule:1 six_rule:2 random_lookup:1 random_lookup:2 \
-	commit_midflight:1 commit_midflight:2 latency:1 latency:2 throughput:1 \
+	commit_midflight:1 commit_midflight:2 commit_exact:1 commit_exact:2 latency:1 latency:2 \
+	sink_stall_bound:1 throughput:1 \
 	mapped_v4:1 ovf_not_duplicate:1 irq_status_level:1 cmd_fifo_full:1 csr_readback:1 \
 	set_tuple_reuse:1 kick_invariants:1 update_corners:1 protocol_cases:1 exc_actions:1 \
 	exc_actions:2 mutation_campaign:1:HEADERS=20000 pcap_cases:1 pcap_cases:2 counters:1 \

@@ -95,9 +95,25 @@ random_lookup       Random descriptors and rules in the tables and the overflow,
                     re-inserts and spills with commits under traffic
 commit_midflight    Commits while headers are back to back, so that the flip lands
                     mid-pipeline
+commit_exact        Commits at random offsets in a stream of headers with few gaps, alone,
+                    two or three back to back, and with inserts and deletes queued behind
+                    them. Most commits swap a broad rule at the top priority, so a third
+                    of the results differ from those of the epoch before. The scoreboard
+                    follows the steps of the generation bit and accepts exactly one epoch
+                    for each result. A step must come after the commit's CMD_PUSH
+                    handshake and before its status is read, and every STATE read of G
+                    must agree with the epochs of the headers around it
 latency             Back-to-back headers with short and long sink stalls. The latency is
                     exactly 28 when the result queue is empty and at most 40 whenever
                     the sink was ready through the header's life
+sink_stall_bound    The sink stalls with 28 results outstanding and is released at the
+                    edge that accepts the next header, once for every wait from 0 to 36
+                    cycles after the 28th acceptance, so the results ahead go from nearly
+                    all in the pipeline to all queued. Then releases with fewer ahead,
+                    stalls of 1 to 41 cycles with the source always valid, and one-cycle
+                    stalls. Every result is checked, no header may be accepted with more
+                    than 28 results ahead, and every header with the sink ready must
+                    stay within 30 cycles. The test prints the latency histogram
 throughput          Source always valid, sink always ready, 100,000 headers
 mapped_v4           An IPv6 header from ::ffff:10.1.2.3 misses an IPv4 rule that names
                     the family, and a non-IP frame is classified with family neither
@@ -700,10 +716,23 @@ Known gaps
   byte is 119, 123 and 127, and headers that start at bytes 126, 130 and 134.
   For the same reason a window check of ``>`` instead of ``>=`` cannot be
   told apart.
-- The latency bound after a sink stall (CREDIT_LIMIT + 1 = 30) is checked
-  but was never reached. With the sink ready the highest latency seen was 28.
-- In commit_midflight most headers have an open epoch range, so two epochs of
-  the same parity can both be accepted for one header.
+- No stimulus reaches the latency bound after a sink stall (CREDIT_LIMIT + 1
+  = 30) on a result queue that hands on a waiting result in the cycle after
+  the one ahead of it is taken. A header accepted with the sink ready has at
+  most 28 results ahead, all of which reach the queue by its cycle 27 and
+  leave it at one a cycle, so its result is valid in cycle 28. The interface
+  specification does not say whether the queue may be slower, so
+  sink_stall_bound checks the bound and drives its worst case (28 results
+  ahead) but cannot require 29 or 30. In its runs every result, stalled or
+  not, came in the cycle such a queue gives, and every header with the sink
+  ready took 28 cycles.
+- The interface specification fixes the flip of a commit only between two
+  header acceptances. It gives neither the cycles from the CMD_PUSH handshake
+  to the flip nor the cycle in which a STATE read samples G. commit_exact
+  therefore takes each flip from the generation bits of the results, which
+  leaves exactly one epoch for every header, and checks the flip against the
+  port window and the STATE reads. A design that flipped later than needed,
+  but before the commit's status, would still pass.
 - Counts are deposited only into the counters that exist at every size (the
   packet, miss and class counters, the match counters of tables 0 to 3 and of
   the overflow array, and the spill counters of tables 0 to 3). The spill

@@ -18,13 +18,14 @@ package chn_tb_pkg;
   `include "chn_tb_tests_exc.svh"
   `include "chn_tb_tests_regs.svh"
   `include "chn_tb_tests_toggle.svh"
+  `include "chn_tb_tests_gaps.svh"
 `endif
 
   // TEST CLASS OF THE TOP
 `ifdef CHN_NETLIST
   typedef chn_tb_test chn_tb_top_test;
 `else
-  typedef chn_tb_toggle_test chn_tb_top_test;
+  typedef chn_tb_gaps_test chn_tb_top_test;
 `endif
 
 endpackage

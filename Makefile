@@ -219,7 +219,7 @@ formal: $(FORMAL_RUNS)
 
 $(BUILD)/formal/%.done: formal/%.sby $(wildcard formal/*.sv) $(shell cat $(RTL_F))
 	mkdir -p $(@D)
-	cd formal && sby -f -d $(abspath $(BUILD))/formal/$* $*.sby > $(abspath $(BUILD))/formal/$*.log 2>&1 \
+	cd formal && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby > $(abspath $(BUILD))/formal/$*.log 2>&1 \
 	  || { tail -30 $(abspath $(BUILD))/formal/$*.log; echo "formal $* failed"; exit 1; }
 	grep -h "DONE" $(BUILD)/formal/$*.log | tail -1
 	touch $@

@@ -16,6 +16,18 @@ the assertions of the bound checker modules in ``dv/checkers/`` enabled, on
 fixed seeds. A test fails on a mismatch, on a failed assertion, or when its
 cycle watchdog sees no progress for 100,000 cycles.
 
+On the header path the checkers keep references of their own. The overflow
+checker computes the best hit and the probe match vector of every slot from
+the stored entries and the s17 key, the mask and hash checker computes every
+row from the H3 matrices of ``rtl/chn_h3_pkg.sv``, and the result checker
+builds every result word from the winner and EXC_ACTION as the Result word
+section defines it. The extractor checker asserts that a walk state without
+an exception has its datagram end within the frame, since the walk compares
+its reads with the datagram end only. The offset itself may pass the
+datagram end after an extension header, because the walk checks only the
+bytes it needs. The result and status FIFO checkers fail on a push while
+full, which the command FIFO answers with SLVERR instead.
+
 Testbenches
 -----------
 
@@ -493,8 +505,8 @@ Proof             Units                    Parameters    k   Properties
 chn_fv_admission  admission, result queue  depth 28      1   credit limit, queue bounds, one
                   and a delay line                           in-order result per header, ready
                                                              free of valid and low until init
-chn_fv_resolver   resolver                 4 tables      6   winner against a reference
-                                                             written from Rules and matching
+chn_fv_resolver   resolver                 4 and 16      6   winner against a reference
+                                           tables            written from Rules and matching
 chn_fv_fifo       FIFO                     depth 8, 16,  3   level, full and empty, order
                                            28
 chn_fv_counters   command and status unit  4/32/16       4   48-bit read pairs under

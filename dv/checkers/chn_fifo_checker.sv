@@ -1,9 +1,10 @@
 // Assertions bound into every FIFO.
 module chn_fifo_checker #(
-    parameter  int unsigned WIDTH   = 8,
-    parameter  int unsigned DEPTH   = 8,
+    parameter int unsigned WIDTH = 8,
+    parameter int unsigned DEPTH = 8,
+    parameter bit NO_FULL_PUSH = 1'b0,  // a push while full is an error, not a drop
     localparam int unsigned LEVEL_W = $clog2(DEPTH + 1),
-    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -96,24 +97,70 @@ module chn_fifo_checker #(
   a_write_ptr :
   assert property (write_ptr_q == write_expected);
 
+  if (NO_FULL_PUSH) begin : g_no_full_push
+    a_no_full_push :
+    assert property (!(push && full))
+    else $error("push while full, word %h lost", push_data);
+  end
+
   c_full_pop_push :
   cover property (full && pop && push);
 
 endmodule
 
-bind chn_fifo chn_fifo_checker #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
-) u_checker (
+// The command FIFO refuses a push while full with SLVERR, so only the result
+// and status FIFOs forbid it. The binds go to the parents because the
+// parameter differs between instances.
+bind chn_result chn_fifo_checker #(
+    .WIDTH       (RESULT_W),
+    .DEPTH       (QUEUE_DEPTH),
+    .NO_FULL_PUSH(1'b1)
+) u_queue_checker (
     .clk        (clk),
     .rst_n      (rst_n),
-    .push       (push),
-    .push_data  (push_data),
-    .pop        (pop),
-    .pop_data   (pop_data),
-    .empty      (empty),
-    .full       (full),
-    .level      (level),
-    .write_ptr_q(write_ptr_q),
-    .read_ptr_q (read_ptr_q)
+    .push       (u_queue.push),
+    .push_data  (u_queue.push_data),
+    .pop        (u_queue.pop),
+    .pop_data   (u_queue.pop_data),
+    .empty      (u_queue.empty),
+    .full       (u_queue.full),
+    .level      (u_queue.level),
+    .write_ptr_q(u_queue.write_ptr_q),
+    .read_ptr_q (u_queue.read_ptr_q)
+);
+
+bind chn_csr chn_fifo_checker #(
+    .WIDTH       (STS_W),
+    .DEPTH       (STS_FIFO_DEPTH),
+    .NO_FULL_PUSH(1'b1)
+) u_sts_fifo_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .push       (u_sts_fifo.push),
+    .push_data  (u_sts_fifo.push_data),
+    .pop        (u_sts_fifo.pop),
+    .pop_data   (u_sts_fifo.pop_data),
+    .empty      (u_sts_fifo.empty),
+    .full       (u_sts_fifo.full),
+    .level      (u_sts_fifo.level),
+    .write_ptr_q(u_sts_fifo.write_ptr_q),
+    .read_ptr_q (u_sts_fifo.read_ptr_q)
+);
+
+bind chn_csr chn_fifo_checker #(
+    .WIDTH       (CMD_W),
+    .DEPTH       (CMD_FIFO_DEPTH),
+    .NO_FULL_PUSH(1'b0)
+) u_cmd_fifo_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .push       (u_cmd_fifo.push),
+    .push_data  (u_cmd_fifo.push_data),
+    .pop        (u_cmd_fifo.pop),
+    .pop_data   (u_cmd_fifo.pop_data),
+    .empty      (u_cmd_fifo.empty),
+    .full       (u_cmd_fifo.full),
+    .level      (u_cmd_fifo.level),
+    .write_ptr_q(u_cmd_fifo.write_ptr_q),
+    .read_ptr_q (u_cmd_fifo.read_ptr_q)
 );

@@ -10,6 +10,7 @@ module chn_key_extract_checker
     input logic                           adm_ext_valid_s1,
     input logic                           adm_ext_gen_s1,
     input logic          [ IN_PORT_W-1:0] adm_ext_in_port_s1,
+    input logic          [ PKT_LEN_W-1:0] adm_ext_pkt_len_s1,
     input chn_meta_t                      ext_hash_meta_s16,
     input chn_key_t                       ext_hash_key_s16,
     // walk state at the input of each read stage, step 1 in entry 0
@@ -24,17 +25,26 @@ module chn_key_extract_checker
     logic                 valid;
     logic                 gen;
     logic [IN_PORT_W-1:0] in_port;
+    logic [PKT_LEN_W-1:0] pkt_len;
   } history_t;
 
   // ---------------------------------------------------------------------------
   // INPUT HISTORY
   // ---------------------------------------------------------------------------
   // Reset with the extractor, so headers dropped by a reset leave no trace.
+  // Entry n holds the header now in s(n+2).
   history_t [EXTRACT_LAT-1:0] history;
   history_t                   history_in;
+  /* verilator lint_off UNUSEDSIGNAL */  // packet length
   history_t                   history_out;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign history_in  = '{valid: adm_ext_valid_s1, gen: adm_ext_gen_s1, in_port: adm_ext_in_port_s1};
+  assign history_in = '{
+          valid: adm_ext_valid_s1,
+          gen: adm_ext_gen_s1,
+          in_port: adm_ext_in_port_s1,
+          pkt_len: adm_ext_pkt_len_s1
+      };
   assign history_out = history[EXTRACT_LAT-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -186,6 +196,27 @@ module chn_key_extract_checker
                      && (walk_read_state[step].dst_l4 == '0));
   end
 
+  // The walk's end checks compare only with the datagram end, so the IP
+  // header checks must leave it inside the frame.
+  for (genvar step = 0; step < WALK_READS; step++) begin : g_walk_bounds
+    logic                clean;
+    logic [OFFSET_W-1:0] frame_length;
+
+    assign clean = walk_read_valid[step] && (walk_read_state[step].exc_class == EXC_NONE);
+    assign frame_length = OFFSET_W'(history[3*step+2].pkt_len);
+
+    a_end_within_frame :
+    assert property (clean |-> walk_read_state[step].datagram_end <= frame_length)
+    else
+      $error(
+          "walk read %0d: datagram end %0d past the frame length %0d",
+          step + 1,
+          walk_read_state[step].datagram_end,
+          frame_length
+      );
+
+  end
+
   a_walk1_offset_ceiling :
   assert property (walk_read_valid[0] && (walk_read_state[0].exc_class == EXC_NONE)
                    |-> walk_read_state[0].offset <= OFFSET_W'(WALK1_LAST_OFFSET));
@@ -198,6 +229,7 @@ bind chn_key_extract chn_key_extract_checker u_checker (
     .adm_ext_valid_s1  (adm_ext_valid_s1),
     .adm_ext_gen_s1    (adm_ext_gen_s1),
     .adm_ext_in_port_s1(adm_ext_user_s1.in_port),
+    .adm_ext_pkt_len_s1(adm_ext_user_s1.pkt_len),
     .ext_hash_meta_s16 (ext_hash_meta_s16),
     .ext_hash_key_s16  (ext_hash_key_s16),
     .walk_read_valid   ({stage_valid[13], stage_valid[10], stage_valid[7], stage_valid[4]}),

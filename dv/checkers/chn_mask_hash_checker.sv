@@ -1,6 +1,7 @@
 // Probe handshake and slot invariants of the mask and hash unit, bound into chn_mask_hash.
 module chn_mask_hash_checker
   import chn_acl_pkg::*;
+  import chn_h3_pkg::H3_COLUMN;
 #(
     parameter int unsigned NUM_TABLES   = NUM_TABLES_DEFAULT,
     parameter int unsigned ROWS_PER_WAY = ROWS_PER_WAY_DEFAULT
@@ -18,8 +19,13 @@ module chn_mask_hash_checker
     input logic                                                 tbl_meta_valid_s19,
     input logic                                                 tbl_meta_probe_s19,
     input logic       [NUM_TABLES-1:0][NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19,
-    input chn_key_t                                             hash_tbl_key_s19
+    input chn_key_t                                             hash_tbl_key_s19,
+    input chn_key_t                                             ovf_key_s17,
+    input chn_desc_t  [NUM_TABLES-1:0]                          table_desc_q,
+    input chn_key_t   [NUM_TABLES-1:0]                          table_mask_q
 );
+
+  localparam int unsigned ROW_BITS = $clog2(ROWS_PER_WAY);
 
   logic probe_accept_s16;
 
@@ -87,6 +93,55 @@ module chn_mask_hash_checker
   // ---------------------------------------------------------------------------
   // ROWS
   // ---------------------------------------------------------------------------
+  // Each row bit is the parity of the whole masked key under its H3 column.
+  function automatic logic [ROW_W-1:0] h3_row(chn_key_t masked_key, logic [TABLE_W-1:0] table_index,
+                                              logic way);
+    logic [ROW_W-1:0] row;
+    row = '0;
+    for (int unsigned row_bit = 0; row_bit < ROW_BITS; row_bit++) begin
+      row[row_bit] = ^(masked_key & H3_COLUMN[table_index][way][row_bit]);
+    end
+    return row;
+  endfunction
+
+  logic                                                           row_mode_s17;
+  logic [     ROW_W-1:0]                                          probe_row_s17;
+  logic [NUM_TABLES-1:0][  NUM_WAYS-1:0][   ROW_W-1:0]            expected_row_s17;
+  logic [           1:0][NUM_TABLES-1:0][NUM_WAYS-1:0][ROW_W-1:0] expected_row_q;  // s18, s19
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_mode_s17 <= 1'b0;
+    end else begin
+      row_mode_s17 <= probe_accept_s16 && eng_hash_probe.row_mode;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_accept_s16) begin
+      probe_row_s17 <= eng_hash_probe.row;
+    end
+  end
+
+  always_comb begin
+    chn_key_t masked_key;
+    masked_key = '0;
+    expected_row_s17 = '0;
+    if (ovf_meta_valid_s17 || ovf_meta_probe_s17) begin
+      for (int unsigned table_index = 0; table_index < NUM_TABLES; table_index++) begin
+        masked_key = ovf_key_s17 & table_mask_q[table_index];
+        for (int unsigned way = 0; way < NUM_WAYS; way++) begin
+          expected_row_s17[table_index][way] = row_mode_s17 ? probe_row_s17 :
+              h3_row(masked_key, TABLE_W'(table_index), 1'(way));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    expected_row_q <= {expected_row_q[0], expected_row_s17};
+  end
+
   for (genvar table_index = 0; table_index < NUM_TABLES; table_index++) begin : g_table
     for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
       a_row_in_range :
@@ -100,7 +155,34 @@ module chn_mask_hash_checker
             way,
             hash_tbl_row_s19[table_index][way]
         );
+
+      a_row_of_key :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          tbl_meta_valid_s19 || tbl_meta_probe_s19
+          |-> hash_tbl_row_s19[table_index][way] == expected_row_q[1][table_index][way])
+      else
+        $error(
+            "table %0d way %0d: row %0d, expected %0d",
+            table_index,
+            way,
+            hash_tbl_row_s19[table_index][way],
+            expected_row_q[1][table_index][way]
+        );
     end
+
+    // A mask register can only go wrong by changing, so the check runs on a
+    // change of either register and after reset.
+    a_mask_of_desc :
+    assert property (@(posedge clk) disable iff (!rst_n) $changed(
+        table_desc_q[table_index]
+    ) || $changed(
+        table_mask_q[table_index]
+    ) || $past(
+        !rst_n
+    ) |-> table_mask_q[table_index] == chn_desc_mask(
+        table_desc_q[table_index]
+    ))
+    else $error("table %0d: mask register differs from its descriptor's mask", table_index);
   end
 
 endmodule
@@ -122,5 +204,8 @@ bind chn_mask_hash chn_mask_hash_checker #(
     .tbl_meta_valid_s19  (hash_tbl_meta_s19.valid),
     .tbl_meta_probe_s19  (hash_tbl_meta_s19.probe),
     .hash_tbl_row_s19    (hash_tbl_row_s19),
-    .hash_tbl_key_s19    (hash_tbl_key_s19)
+    .hash_tbl_key_s19    (hash_tbl_key_s19),
+    .ovf_key_s17         (hash_ovf_key_s17),
+    .table_desc_q        (desc_q),
+    .table_mask_q        (mask_q)
 );

@@ -9,6 +9,7 @@ module chn_result_checker
     input logic                                   rst_n,
     input chn_meta_t                              rsv_res_meta_s26,
     input chn_winner_t                            rsv_res_winner_s26,
+    input logic        [           2*NUM_EXC-1:0] csr_res_exc_action,
     input logic                                   m_res_tvalid,
     input logic                                   m_res_tready,
     input logic        [            RESULT_W-1:0] m_res_tdata,
@@ -102,6 +103,66 @@ module chn_result_checker
   a_result_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(formed_count_q) == 32'(queue_level) + 32'(m_res_tvalid));
+
+  // ---------------------------------------------------------------------------
+  // EXPECTED RESULT WORD
+  // ---------------------------------------------------------------------------
+  // Built at s26 by the field positions of the Result word section and queued
+  // until its handshake.
+  localparam int unsigned EXPECTED_SLOTS = 32;
+  localparam int unsigned EXPECTED_PTR_W = $clog2(EXPECTED_SLOTS);
+
+  if (EXPECTED_SLOTS <= CREDIT_LIMIT) begin : g_bad_slots
+    $error("expected-word queue shallower than the credit limit");
+  end
+
+  function automatic logic [RESULT_W-1:0] expected_word(chn_meta_t meta, chn_winner_t winner,
+                                                        logic [2*NUM_EXC-1:0] exc_action);
+    logic [         1:0] action;
+    logic [RESULT_W-1:0] word;
+    action = (meta.exc_class == EXC_NONE) ? 2'd0 : exc_action[2*meta.exc_class+:2];
+    word = '0;
+    word[41:40] = action;
+    word[39:37] = meta.exc_class;
+    word[36] = meta.gen;
+    if (action == 2'd0 && winner.hit) begin
+      word[35] = 1'b1;
+      word[34:30] = winner.source;
+      word[29:14] = winner.prio;
+      word[13:0] = winner.rule;
+    end
+    return word;
+  endfunction
+
+  logic [EXPECTED_SLOTS-1:0][RESULT_W-1:0] expected_q;
+  logic [EXPECTED_PTR_W-1:0]               expected_head_q;
+  logic [EXPECTED_PTR_W-1:0]               expected_tail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_head_q <= '0;
+      expected_tail_q <= '0;
+    end else begin
+      if (rsv_res_meta_s26.valid) begin
+        expected_tail_q <= expected_tail_q + 1'b1;
+      end
+      if (result_taken) begin
+        expected_head_q <= expected_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsv_res_meta_s26.valid) begin
+      expected_q[expected_tail_q] <=
+          expected_word(rsv_res_meta_s26, rsv_res_winner_s26, csr_res_exc_action);
+    end
+  end
+
+  a_result_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_taken |-> m_res_tdata == expected_q[expected_head_q])
+  else $error("result word %h, expected %h", m_res_tdata, expected_q[expected_head_q]);
 
   // ---------------------------------------------------------------------------
   // RESULT STREAM

@@ -366,6 +366,11 @@ test-pcap: $(BUILD)/pcap_dump/Vchn_pcap_dump
 # again first, so the data are always those of the current benches. make coverage (outside CI)
 # adds toggle coverage of the top's ports and interconnect from a second top bench at the default
 # size, whose control file turns toggle coverage off in every file but the top.
+# Verilator counts a change from a start value as a toggle, so the toggle bench starts every
+# variable at zero (--x-initial 0 overrides +verilator+rand+reset) and takes a bound module that
+# clears the counters at the first release of the top's reset. The zero start covers flops
+# without a reset, such as the result register behind m_res_tdata, which change at their first
+# load after the release.
 COVERAGE_DIR := $(BUILD)/coverage
 COVERAGE_MAKE := $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
 COVERAGE_TOP := $(filter $(TOP_SIZE):%,$(TOP_TESTS))
@@ -387,7 +392,10 @@ coverage-check: $(EXT_LOGS) $(ENG_LOGS) $(TOP_LOGS)
 	$(call coverage_merge,$(CODE_DATA),$(COVERAGE_DIR)/check.dat)
 	$(COVERAGE_REPORT) --data $(COVERAGE_DIR)/check.dat --output $(COVERAGE_DIR)/check.txt
 
-$(COVERAGE_DIR)/toggle.vlt: $(RTL_F)
+TOGGLE_ZERO := dv/coverage/chn_coverage_zero.sv dv/coverage/chn_coverage_zero.cpp
+
+# The control file is written again when the bound module changes, so that the bench is rebuilt.
+$(COVERAGE_DIR)/toggle.vlt: $(RTL_F) $(TOGGLE_ZERO)
 	mkdir -p $(@D)
 	{ echo '`verilator_config'; \
 	  for file in 'dv/*' 'rtl/sim_models/*' $(filter-out rtl/chn_acl_top.sv,$(shell cat $(RTL_F))); do \
@@ -396,7 +404,9 @@ $(COVERAGE_DIR)/toggle.vlt: $(RTL_F)
 
 coverage-toggle: $(COVERAGE_DIR)/toggle.vlt
 	$(COVERAGE_MAKE) BUILD=$(COVERAGE_DIR)/toggle TOP_TESTS="$(COVERAGE_TOP)" \
-	  VCOVERAGE="--coverage-toggle --coverage-max-width 65536 $(abspath $<)" test-top
+	  VCOVERAGE="--coverage-toggle --coverage-max-width 65536 --x-initial 0 $(abspath $<) \
+	  $(filter %.sv,$(TOGGLE_ZERO)) \
+	  $(abspath $(filter %.cpp,$(TOGGLE_ZERO)))" test-top
 
 coverage: $(EXT_LOGS) $(ENG_LOGS) $(TOP_LOGS) coverage-toggle
 	@test -n "$(VCOVERAGE)" || { echo "make coverage needs the coverage build (VCOVERAGE)"; exit 1; }

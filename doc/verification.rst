@@ -350,6 +350,19 @@ coverage of ``rtl/chn_acl_top.sv`` only, runs the 29 default-size runs of
 ``make test`` on it and checks the toggles together with the data of
 ``make test``.
 
+Verilator counts a change from a start value as a toggle, so start values are
+kept out of the toggle counts in two ways. The toggle bench is built with
+``--x-initial 0``, which starts every variable at zero whatever
+``+verilator+rand+reset`` asks for, and a module bound into the top
+(``dv/coverage/chn_coverage_zero.sv``) clears every counter through a DPI call
+at the first rising edge of ``rst_n``. A toggle therefore counts a change
+after the first reset release only. Clearing the counters alone was not
+enough, because flops without a reset, such as the result register behind
+``m_res_tdata``, still changed from their random start values at their first
+load after the release. Only the toggle bench is built this way. The benches
+of ``make test`` keep their random start values, and their line, branch and
+cover-point data do not change.
+
 ``dv/coverage/exclusions.txt`` names every point it waives, each with its
 reason. A line or branch point is named by file, line and Verilator's point
 kind (block, if, else), a toggle by file, line, signal and bit range
@@ -360,36 +373,44 @@ cover point of the test plan cannot be waived. The waived points are:
   only at elaboration,
 - the checker cover statement ``c_full_pop_push``, since no FIFO of the block
   takes a push while full,
-- the toggles of bit 7 of the row in the hash rows, probe responses and status
-  word, which stays zero below 256 rows, of ``s_axil_rresp`` (always OKAY), of
-  the probe bit between extractor and hash, of EXC_ACTION bits 1:0, and of
-  some reserved bits of the result word and some bit 11s of the occupancy
-  words.
+- the toggles of bits that the specification keeps constant at the default
+  size: bit 7 of the row in the hash rows, probes, probe responses, table
+  writes and status words, which stays zero below 256 rows, the reserved
+  bits [63:42] of the result word, bit 0 of ``s_axil_bresp`` (OKAY or
+  SLVERR), ``s_axil_rresp`` (always OKAY), bit 3 of the status code (codes 0
+  to 5), EXC_ACTION bits 1:0, bit 11 of every table's occupancy (at most
+  1,024 at 128 rows), and the probe bit between extractor and hash.
 
-Verilator counts the change from a flop's random start value as a toggle, so
-a constant bit that started at 1 in some run counts as toggled. The last two
-groups therefore name only the bits that started at 0 in every run at the
-seeds of ``make test`` (4 of the 22 reserved bits and 4 of the 16 bit 11s). A
-change of tests, seeds or flops can move a bit from one group to the other,
-and ``make coverage`` then fails until the file is brought up to date.
+The waived toggles follow from the specification at the default size and no
+longer from start values. A waived bit that toggles makes ``make coverage``
+fail, since the bit is then not constant.
 
-The last runs on the current RTL passed with these figures:
+The last ``make coverage`` run on the current RTL gave these figures. It
+failed on 12 toggle points, six bits that no run changed and that the
+specification does not keep constant. They are reported, not waived:
+
+- bits 3, 5, 6 and 7 of the protocol in the readback entry of table 14's
+  probe response (``tbl_eng_rsp_s21[14].readback.key.protocol``),
+- the probe match of overflow entry 2 (``ovf_eng_match_s21[2]``),
+- bit 6 of the protocol in the overflow write (``eng_ovf_wr.entry.key.protocol[6]``).
 
 ========================  ===================  ======  ======  ========
 Points                    Target               Hit     Total   Excluded
 ========================  ===================  ======  ======  ========
-Line                      make coverage-check  321     323     2
-Branch                    make coverage-check  412     412     0
+Line                      make coverage-check  323     325     2
+Branch                    make coverage-check  416     416     0
 Checker cover statements  make coverage-check  7       8       1
 Test-plan cover points    make coverage-check  22      22      0
-Toggle                    make coverage        36,318  36,474  156
+Toggle                    make coverage        36,970  37,206  224
 ========================  ===================  ======  ======  ========
 
 The test-plan cover point hit least often was ``c_moved_rule_delete``, twice.
-With the coverage build, ``make test`` took 49.0 CPU-minutes against 45.6
-without it, on the same sources and tests. ``make coverage-check`` took
-1.6 CPU-seconds after ``make test``, and ``make coverage`` 17.7 CPU-minutes
-after it for the toggle bench and its runs.
+The toggle bench also writes covergroup data, so in the report of
+``make coverage`` a covergroup bin counts the hits of both benches, while
+``make coverage-check`` counts those of ``make test`` alone. ``make test``
+took 52.5 CPU-minutes with the coverage build. ``make coverage-check`` took
+1.2 CPU-seconds after ``make test``, and ``make coverage`` 17.2 CPU-minutes
+after it for the toggle bench, its runs and the report.
 
 Cover points
 ------------

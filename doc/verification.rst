@@ -232,7 +232,7 @@ Sizes are written as tables/rows per way/overflow entries, and a run uses
 seed 1 unless seeds are given. Besides the register header, parsing model and
 capture checks, ``make test`` runs the extractor testbench on seeds 1, 2 and
 3 (SEEDS), the update engine testbench at 4/32/16 and 16/128/64 (ENG_SIZES)
-on the same seeds, and the 46 top-level runs of TOP_TESTS, which reach both
+on the same seeds, and the 49 top-level runs of TOP_TESTS, which reach both
 ends of every parameter. ``make test-long`` runs the 25 top-level runs of
 TOP_LONG_TESTS. Every top-level run writes a log of its own, so ``make -j``
 runs them side by side. A test prints each figure it measures on a line that
@@ -241,9 +241,9 @@ ends in "(figure)", and make echoes those lines with the run's result.
 =========  ==============  ==============================================================
 Size       Target          Top-level tests
 =========  ==============  ==============================================================
-16/128/64  make test       six_rule, random_lookup, commit_midflight, latency,
-                           exc_actions, pcap_cases and irq_pending on seeds 1 and 2, and
-                           throughput, mapped_v4, ovf_not_duplicate, irq_status_level,
+16/128/64  make test       six_rule, random_lookup, commit_midflight, commit_exact,
+                           latency, exc_actions, pcap_cases and irq_pending on seeds 1
+                           and 2, and sink_stall_bound, throughput, mapped_v4, ovf_not_duplicate, irq_status_level,
                            cmd_fifo_full, csr_readback, set_tuple_reuse, kick_invariants,
                            update_corners, protocol_cases, mutation_campaign, counters,
                            reset_midtraffic, toggle_sweep and full_tie_order
@@ -346,7 +346,7 @@ happen.
 
 ``make coverage`` (outside CI) adds toggle coverage of the top's ports and
 interconnect. It builds the top bench again at the default size with toggle
-coverage of ``rtl/chn_acl_top.sv`` only, runs the 29 default-size runs of
+coverage of ``rtl/chn_acl_top.sv`` only, runs the 32 default-size runs of
 ``make test`` on it and checks the toggles together with the data of
 ``make test``.
 
@@ -385,8 +385,9 @@ The waived toggles follow from the specification at the default size and no
 longer from start values. A waived bit that toggles makes ``make coverage``
 fail, since the bit is then not constant.
 
-The last ``make coverage`` run on the current RTL gave these figures. It
-failed on 12 toggle points, six bits that no run changed and that the
+The last ``make coverage`` run on the current RTL gave these figures. It was
+made with 29 default-size runs, before commit_exact and sink_stall_bound
+joined them. It failed on 12 toggle points, six bits that no run changed and that the
 specification does not keep constant. They are reported, not waived:
 
 - bits 3, 5, 6 and 7 of the protocol in the readback entry of table 14's

@@ -86,8 +86,8 @@ The test command, which CI runs through `.ci/run`, is
 side. The simulations of `make test` are built with line, branch and
 cover-point coverage, and `make coverage-check` merges the data of exactly
 those runs. `.ci/run` prints the CPU time of the whole run at the end. Its
-last clean-clone run took 81.2 CPU-minutes (24 minutes on 8 cores beside a
-synthesis and a layout run), within the budget of 100.
+last clean-clone run took 89.2 CPU-minutes (36 minutes on 8 cores beside a
+synthesis, a gate-level build and a layout run), within the budget of 100.
 
 The tests are the register header check (`make test-regs`), the parsing
 model's check against keys worked out by hand (`make test-model`), the
@@ -95,7 +95,7 @@ capture cross-check against tshark (`make test-pcap`), the extractor
 testbench (`dv/tb/ext`, seeds 1 to 3), the update engine testbench
 (`dv/tb/eng`, 18 tests at 4/32/16 and 16/128/64, seeds 1 to 3) and the
 top-level testbench (`dv/tb/top`). Sizes are given as tables/rows per
-way/overflow entries. `make test` has 46 top-level runs, at the default
+way/overflow entries. `make test` has 49 top-level runs, at the default
 size (16/128/64) and at 4/32/16, 4/256/64 and 16/256/64 across the parameter
 range. `make test-long` has 25 more, at the default size, at 16/256/64 and
 at three further sizes (16/32/64, 16/32/16 and 8/128/64). The test plan is in
@@ -111,14 +111,14 @@ Figures are cycle counts at the default size unless a size is given, from
 |---|---|
 | 595/600 headers per cycle | 100,000 headers in 100,000 cycles (throughput) |
 | 595/600 headers per cycle with one insert per 6,000 cycles at 85% load | 0.9987 headers per cycle at both seeds; 100 of 100 offered inserts completed, mean insert time 1,115 and 1,254 cycles, longest 9,925 and 11,537, command FIFO peak 4 of 8, no backlog growth (insert_rate_target, make test-long) |
-| Fixed latency of at most 40 cycles | 28 cycles for every header that met an empty result queue, malformed or not (every top-level test) |
+| Fixed latency of at most 40 cycles | 28 cycles for every header that met an empty result queue, malformed or not (every top-level test); 28 cycles for every header accepted with the sink ready, also when the sink was released at the edge of its acceptance with 28 results ahead (sink_stall_bound) |
 | 90% fill per table before the first insert failure, 128-kick bound | lowest table 91% at 32 rows, 94% at 128 and at 256 rows (fill_target, make test-long) |
 | Mutation campaign of at least 200,000 headers, no hang, class counts printed | 4 runs of 50,000 headers in 71,725 to 74,629 cycles each, every result checked, class counts of the model and of the results equal (mutation_campaign, make test-long) |
 | A resident rule is never missed during a move | 181,051 and 292,103 lookups of a rule that kick paths moved 4 and 6 times, 218 and 262 lookup reads at the edge a write of the same row is made, no miss (elephant_kicks at 4 tables and 32 rows, two seeds) |
-| Mutants (97 one-line faults) | 86 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent, by eqy or by an sby miter from reset (make mutant-proofs); M53 waived with its reason in the table, one of the four allowed; 24.8 CPU-minutes in the last CI run (make mutants) |
-| Coverage of the RTL, the top's interconnect and the test plan | 321 of 323 line and 412 of 412 branch points hit, the other two lines running only at elaboration; all 22 cover points of the test plan hit, fewest 2 (make coverage-check, in CI); 36,318 of 36,474 toggle points hit and 156 excluded by name with their reasons (make coverage, 17.7 CPU-minutes after make test), see the known issues |
-| 600 MHz at the slow corner | met before placement, worst slack +361.9 ps (make synth, below); in layout met by admission, the result queue and the resolver, met through global routing by mask and hash at 4 tables, and not yet by the tuple table, which met setup and hold after clock-tree repair but not after global routing (make pnr, below) |
-| Formal proofs of the invariants | 8 proofs, every property unbounded by k-induction (make formal); see the test plan |
+| Mutants (97 one-line faults) | 86 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent, by eqy or by an sby miter from reset (make mutant-proofs); M53 waived with its reason in the table, one of the four allowed; 24.4 CPU-minutes in the last CI run (make mutants) |
+| Coverage of the RTL, the top's interconnect and the test plan | 323 of 325 line and 416 of 416 branch points hit, the other two lines running only at elaboration; all 22 cover points of the test plan hit, fewest 2 (make coverage-check, in CI); 36,970 of 37,206 toggle points hit, 224 excluded by name with their reasons and 12 not hit, so make coverage fails (make coverage, 17.2 CPU-minutes after make test), see the known issues |
+| 600 MHz at the slow corner | met before placement, worst slack +430.9 ps (make synth, below); in layout met by admission, the result queue and the resolver, met through global routing by mask and hash at 4 tables, and not yet by the tuple table, which met setup and hold after clock-tree repair but not after global routing (make pnr, below) |
+| Formal proofs of the invariants | 9 proofs (the resolver at 4 and at 16 tables), every property unbounded by k-induction (make formal); see the test plan |
 | Update protocol models at the current stage map | both models pass, drain margin 5 cycles over the overflow check (make model) |
 
 ### Synthesis (make synth)
@@ -133,25 +133,27 @@ checks are excluded before the reset tree is buffered.
 | Unit | Cells | Flops | Macros | Area (um2) |
 |---|---|---|---|---|
 | admission | 3,460 | 1,066 | 0 | 672 |
-| key extractor | 41,545 | 11,600 | 0 | 6,898 |
-| mask and hash | 74,996 | 8,299 | 0 | 10,656 |
-| tuple tables (16) | 296,538 | 19,504 | 704 | 229,043 |
-| overflow | 219,234 | 44,753 | 0 | 33,180 |
-| resolver | 5,763 | 681 | 0 | 771 |
+| key extractor | 41,583 | 11,600 | 0 | 6,900 |
+| mask and hash | 74,433 | 8,299 | 0 | 10,604 |
+| tuple tables (16) | 295,997 | 24,992 | 704 | 229,662 |
+| overflow | 217,105 | 44,753 | 0 | 32,968 |
+| resolver | 5,594 | 681 | 0 | 745 |
 | result | 6,662 | 1,277 | 0 | 941 |
-| update engine | 44,182 | 5,485 | 0 | 5,586 |
-| command and status | 34,803 | 6,346 | 0 | 4,943 |
-| top level (reset, forward unit, meta delay) | 3,089 | 963 | 0 | 534 |
-| total | 730,272 | 99,974 | 704 | 293,222 |
+| update engine | 45,678 | 5,857 | 0 | 5,830 |
+| command and status | 34,860 | 6,346 | 0 | 4,945 |
+| top level (reset, forward unit, meta delay) | 3,051 | 951 | 0 | 542 |
+| total | 728,423 | 105,822 | 704 | 293,809 |
 
-Worst setup slack +361.9 ps (no negative slack), on the engine's overflow
-write bus into the overflow entries. The run took 72 CPU-minutes at a peak
-of 8.5 GB. A tuple table holds 1,219 flops: its write register, the write
-enables per macro column, the row-match flags per macro column, the masked
-key and the forward flags of s20, and the s21 result registers. Before the
-re-staging the same flow gave 848,941 cells and 151,211 flops, and a worst
-slack of +380.8 ps after buffering (−12,199 ps without it, all on the RAM
-wrapper's forwarding registers).
+Worst setup slack +430.9 ps (no negative slack), from the overflow's s18
+entry-hit register into the first level of its best-hit tree. The run took
+62 CPU-minutes at a peak of 8.5 GB. A tuple table holds 1,562 flops: its
+write register, the write enables per macro column, the row-match flags per
+macro column, a masked key register per way, the forward flags of s20, and
+the s21 result and readback registers. The engine's 5,857 flops include the
+expanded overflow mask and the one-hot entry load that its write port now
+registers. Before the re-staging the same flow gave 848,941 cells and
+151,211 flops, and a worst slack of +380.8 ps after buffering (−12,199 ps
+without it, all on the RAM wrapper's forwarding registers).
 
 ### Unit layouts (make pnr)
 
@@ -179,39 +181,20 @@ entries) were not laid out yet.
 
 ## Known issues
 
-- The tuple table has not yet met 1,667 ps in layout. In its latest
-  attempt it met setup (+89.1 ps) and hold after clock-tree repair, and
-  global routing finished without overflow, but with the routed wire
-  estimates the write-enable and write-mask pins of the way 0 macros
-  (wen_in, wmask_in) start timing repair at -194 ps (total -74,413 ps),
-  and that repair and detailed routing had not finished when this was
-  written. The first three attempts missed further. The first decoded the write command into the per-bit write mask and fanned it
-  out to the macros in one cycle (-644 ps after clock-tree repair, and the
-  hold buffers on the same pins made detailed placement fail). The second
-  registered the write first, but one decoded enable per slot still drove
-  about 680 mask pins (-1,290 ps after detailed placement). The third has one
-  enable register per macro column and the macros fenced into the middle of
-  the die. Its write paths now meet, and the worst path is the read merge:
-  the forward unit's row-match flag crosses the block (600 ps budget), drives
-  every merge mux of a way, and the merged row then goes through the 308-bit
-  key compare and the slot select into the s21 registers. That gives -424 ps
-  (total -102,378 ps) after detailed placement with ideal clocks, and
-  detailed placement then failed after clock-tree synthesis on one leaf
-  clock buffer inside the macro fence. Since then each table matches its
-  own reads against its write register, with a row-match flag register per
-  macro column, and compares the forwarded key beside the RAM compare
-  instead of behind the merge. An sby proof from reset showed the old and
-  new forward unit with four tables equivalent at 32 rows, and a unit
-  synthesis before placement moved the worst s20 slack from +44 ps to
-  +330 ps. In its layout the macro placer found no solution inside a fence
-  with channels wide enough for the macro clock buffers, so the 44 macros
-  are now placed by `syn/chn_tuple_table_macros.tcl` as a fixed grid with a
-  10 um channel on the pin side of each. With that grid the shared key
-  input (600 ps budget) still reached the s20 compare through the mask AND
-  and missed by -351 ps after detailed placement. Each table now registers
-  its masked key and the forwarded compare, key and generation flags from
-  its own write register (design review row 24), and the same grid met
-  setup and hold after clock-tree repair.
+- The tuple table has not met 1,667 ps in layout after five attempts
+  (make pnr UNIT=chn_tuple_table). The best one, with the 44 macros in a
+  fixed grid, met setup (+89.1 ps) and hold after clock-tree repair, and
+  global routing had no overflow. With routed wire estimates the worst
+  setup path after repair was -202.9 ps, from the masked key register of
+  s20 through the 308-bit compare and the slot select into the s21 entry
+  register, and detailed routing was killed for memory at 30 % (22 GB,
+  12,358 violations). The RTL has since been changed for that path (design
+  review row 25): the key is registered once per way, and the hit vector
+  selects only priority and rule. In unit synthesis before placement that
+  path went from +813 ps to +925 ps, but the table has not been laid out
+  again, and its detailed routing does not fit this machine's 23 GB at four
+  threads. The earlier attempts and their fixes are in design review rows
+  20 to 24.
 - The key extractor, update engine, command and status unit and overflow
   array (at 16 entries) were not laid out, and mask and hash (at 4 tables)
   was not routed to the end.
@@ -228,21 +211,26 @@ entries) were not laid out yet.
 - `make test-long` is outside CI because of its CPU time. The fill,
   insert-rate and full 200,000-header campaign figures above are from the
   last full run of `make test-long` (78 CPU-minutes), made with the table
-  write register, before the full-width rule draws and the tuple table's
-  key register, and with benches built without coverage.
+  write register, before the full-width rule draws, the tuple table's key
+  registers and split result register, the engine's overflow write
+  registers and the new checker references, and with benches built without
+  coverage. They predate the current RTL.
 - The line, branch and cover-point figures above are from the last
-  clean-clone CI run. The toggle figures were measured on a working copy
-  while the tuple table's key register and the full-width rule draws were
-  being made, and `make coverage` was not run again on the final RTL.
-  Exclusions name the points they waive, and Verilator counts a flop's
-  change from its random start value as a toggle, so the reserved result
-  bits and occupancy bit 11s that started at 1 in some run count as hit.
-  The excluded set therefore has to be brought up to date when tests,
-  seeds or flops change, and `make coverage` fails until it is. The
-  engine's kick-bound clamp is reached
-  only in the engine testbench, because the KICK_BOUND register already
-  stores 128 for larger writes, and the FIFO cover point "full, pop and push
-  in one cycle" is excluded because every FIFO refuses a push while full.
+  clean-clone CI run of the current RTL. The toggle figures are from `make
+  coverage` on the current RTL before commit_exact and sink_stall_bound
+  joined the default-size tests, which the toggle bench also runs. The
+  toggle bench starts every variable at zero and clears its counters at the
+  first release of reset, so the toggle exclusions name only bits that the
+  specification keeps constant at the default size. `make coverage` fails
+  on 12 toggle points, six bits that no run changed: bits 3, 5, 6 and 7 of
+  the protocol in table 14's probe readback entry, the probe match of
+  overflow entry 2 and bit 6 of the protocol in the overflow write. They are
+  gaps in the stimulus (toggle_sweep inserts its protocol-255 key into one
+  table only), are listed in the test plan and are not waived. The engine's
+  kick-bound clamp is reached only in the engine testbench, because the
+  KICK_BOUND register already stores 128 for larger writes, and the FIFO
+  cover point "full, pop and push in one cycle" is excluded because every
+  FIFO refuses a push while full.
 - toggle_sweep aims keys at chosen rows by solving the H3 matrices of the
   RTL package. The matrices choose only the stimulus, and every status,
   result and register read is checked against the reference model.
@@ -252,7 +240,7 @@ entries) were not laid out yet.
   simulation.
 - `make synth` times the netlist before placement, after `repair_design
   -pre_placement` has buffered the high-fanout nets, with no wire estimate
-  and ideal clocks. The run takes about 72 CPU-minutes, so it is outside CI.
+  and ideal clocks. The run takes about 62 CPU-minutes, so it is outside CI.
 - The port delays (500 ps max, 50 and 20 ps min, 600 ps for a table's
   broadcast inputs) are the project's own budget, since no requirement
   gives one.
@@ -260,12 +248,44 @@ entries) were not laid out yet.
   synthesis without buffering showed the earlier first stage and walk steps
   already within 1,667 ps, so the extra stages were taken because a reading
   of the RTL put those paths at the budget.
-- The per-table selected-entry register at s21 (340 bits a table) remains,
-  because dropping it needs a table number in the probe.
+- Each table keeps a 340-bit readback register at s21, loaded only by
+  probes, because dropping it needs a table number in the probe.
 - A long kick path under full traffic takes up to about 11,500 cycles for
   one insert, because the engine gets one probe slot in 256 cycles.
-- The latency bound after a sink stall (30 cycles) is checked but was never
-  approached. With the sink ready no header took more than 28 cycles.
+- The latency bound after a sink stall (CREDIT_LIMIT + 1 = 30 cycles) is
+  checked but cannot be reached by a result queue that hands on a waiting
+  result in the cycle after the one ahead of it leaves, as this one does. A
+  header accepted with the sink ready has at most 28 results ahead, so its
+  result is valid after 28 cycles. The interface specification does not
+  require the queue to be that fast, so the tests require 30, not 28.
+- The interface specification fixes the flip of a commit only between two
+  header acceptances, not in cycles from the CMD_PUSH handshake, nor the
+  cycle in which a STATE read samples G. commit_exact therefore takes each
+  flip from the results' generation bits and checks it against the window
+  from the handshake to the status and against the STATE reads. A design
+  that flipped later than needed, but before the status, would pass. With
+  the engine idle the first header of the new generation was accepted 4
+  cycles after the handshake.
+- A commit makes one sync probe per dirty row and each waits for the probe
+  slot of 256 cycles, so under full traffic a commit with every row dirty
+  takes about ROWS_PER_WAY x 256 cycles (about 33,000 at 128 rows), during
+  which the command FIFO is not drained. The interface specification does
+  not state this figure.
+- Three wide crossings were found by reading the RTL and have no layout
+  yet: the 16 table responses (about 6,000 nets) meet at a 16:1 mux in the
+  engine's response register; the s17 key of mask and hash reaches the 64
+  overflow entry compares unregistered, the structure that missed by
+  -351 ps in the tuple table (design review row 24); and the overflow valid
+  bits cross to the engine's set-tuple decision through a 64-way OR per
+  table. The overflow write bus now runs from flops (design review row 26),
+  but the overflow has been laid out at no size.
+- Some new checker assertions have not been seen to fail on a planted
+  fault: the table checker's mask assertion and the engine checker's
+  spilled-rule descriptor assertion, the engine checker's path-length copy
+  and sync-row answer, and the overflow checker's write mask and entry load.
+  The register unit's two new rules were shown failing in its formal
+  harness only. The FIFO checkers are bound in the parents of the three
+  FIFOs, so a new FIFO instance gets no checker until it is bound.
 - An extension chain cannot end exactly at byte 128 behind Ethernet framing,
   because every header starts at an offset of 2 modulo 4. The tests cover
   chains whose last needed byte is 119, 123 and 127.

@@ -348,7 +348,8 @@ Registers
 Addresses are byte addresses of 32-bit registers. Reads of unmapped
 addresses return zero and writes to them or to read-only registers are
 ignored, both with an OKAY response. Write strobes are honoured byte by byte
-on the read-write registers. Bits that a register's row does not name read
+on the read-write registers. A write to CMD_PUSH pushes whatever its strobes,
+even with none set. Bits that a register's row does not name read
 zero. The only SLVERR response is the one for a push to a full command FIFO.
 
 The slave serves one read and one write at a time. ``s_axil_rvalid`` rises

@@ -198,14 +198,15 @@ toggle_sweep        For toggle coverage of the top's ports and interconnect: odd
                     descriptors in every table, a key with every address, port and
                     ingress-port bit set in every table and the overflow array, keys with
                     walking-one and walking-zero priorities, both buckets of one row
-                    filled in every table and deleted, inserts and commits while the
-                    header of their key streams, strobed writes to the read-write
-                    registers (KICK_BOUND above 128 included), writes to every other
-                    word, reads of the whole address space, and every table filled to its
-                    last slot with a reset between tables. Keys are aimed at chosen rows
-                    by solving the H3 matrices of the RTL package, for stimulus only.
-                    Every status, result and register read is checked against the
-                    reference model
+                    filled in every table and deleted, a rule in every overflow entry
+                    and a delete of each (next header 255 in every other key), inserts
+                    and commits while the header of their key streams, strobed writes to
+                    the read-write registers (KICK_BOUND above 128 included), writes to
+                    every other word, reads of the whole address space, and every table
+                    filled to its last slot with next-header-255 keys and a reset between
+                    tables. Keys are aimed at chosen rows by solving the H3 matrices of
+                    the RTL package, for stimulus only. Every status, result and register
+                    read is checked against the reference model
 full_tie_order      A full tie goes to the lower table, and the overflow array loses it to
                     any table
 ==================  =====================================================================

@@ -77,6 +77,7 @@ class chn_tb_toggle_test extends chn_tb_regs_test;
     descriptor_walk();
     lookup_rules();
     row_rules();
+    overflow_rules();
     register_walk();
     fill_cycle = env.vif.cycle;
     fill_tables();
@@ -468,6 +469,40 @@ class chn_tb_toggle_test extends chn_tb_regs_test;
   endtask
 
   // ---------------------------------------------------------------------------
+  // OVERFLOW RULES
+  // ---------------------------------------------------------------------------
+  // A rule in every overflow entry, then the delete of each, whose probe matches that entry. Every
+  // other key has next header 255, so each protocol bit of the entry writes rises and falls.
+  task automatic overflow_rules();
+    chn_tb_cmd inserts[$];
+    chn_tb_cmd deletes[$];
+    key_t key;
+    for (int unsigned entry = 0; entry < env.overflow_entries; entry++) begin
+      key = flows.key(ovf_flow);
+      key[DST_ADDR_LSB+:8] = 8'(entry);
+      if (entry % 2 == 1) begin
+        key[PROTOCOL_LSB+:PROTOCOL_W] = 8'hFF;
+      end
+      inserts.push_back(command(OP_OVF_INSERT, 0, key, full_desc(), entry, entry));
+      deletes.push_back(command(OP_OVF_DELETE, 0, key, full_desc()));
+    end
+
+    foreach (inserts[index]) begin
+      inserts[index].tag = cpu.next_tag++;
+      push_lean(inserts[index]);
+    end
+    cpu.sync();
+    expect_all(inserts, ST_OK);
+
+    foreach (deletes[index]) begin
+      deletes[index].tag = cpu.next_tag++;
+      push_lean(deletes[index]);
+    end
+    cpu.sync();
+    expect_all(deletes, ST_OK);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // REGISTERS
   // ---------------------------------------------------------------------------
   function void forget_registers();
@@ -702,7 +737,8 @@ class chn_tb_toggle_test extends chn_tb_regs_test;
   // ---------------------------------------------------------------------------
   // One table at a time is filled to its last slot with eight keys per row, each row solved in
   // both ways, so no insert needs a kick. A reset between tables keeps the model short and
-  // takes every occupancy word back to zero.
+  // takes every occupancy word back to zero. The keys have next header 255, so the probe
+  // readback of every table sees each protocol bit rise and fall.
   task automatic restart();
     env.drain();
     foreach (status_total[code]) begin
@@ -724,6 +760,7 @@ class chn_tb_toggle_test extends chn_tb_regs_test;
     chn_tb_cmd cmd;
     key_t base = flows.key(row_flow);
     int unsigned ok_before;
+    base[PROTOCOL_LSB+:PROTOCOL_W] = 8'hFF;
     for (int unsigned table_num = 0; table_num < env.num_tables; table_num++) begin
       restart();
       cmd = command(OP_SET_TUPLE, table_num, '0, full_desc());

@@ -29,8 +29,8 @@ now proved.
        (29), the result queue has that many entries, and the pipeline depth
        stays at or below 36.
      - Top-level test ``latency``: every header's latency, exactly 28 with
-       an empty queue and at most 40 whenever the sink was ready; full rate
-       in ``throughput``.
+       an empty queue and at most 30 (the credit limit plus one) whenever
+       the sink was ready. ``throughput`` accepts a header in every cycle.
    * - 2
      - A 64-byte frame with IPv4 IHL 5, total length 22 and UDP takes its
        ports from the Ethernet pad and matches a port rule. The same happens

@@ -13,8 +13,13 @@ one was fixed, and the specification was corrected where it was silent.
 
 Every test runs from random initial state (``+verilator+rand+reset+2``) with
 the assertions of the bound checker modules in ``dv/checkers/`` enabled, on
-fixed seeds. A test fails on a mismatch, on a failed assertion, or when its
-cycle watchdog sees no progress for 100,000 cycles.
+fixed seeds. A test fails on a mismatch, on a failed assertion, when it ends
+with a command that has no status or a header whose result was not checked,
+or when its cycle watchdog sees no progress for 100,000 cycles. The watchdog
+also watches commands and headers apart from the rest, so a run fails when no
+status is read for 100,000 cycles while a command is outstanding, or no
+result is checked for as long while a header is outstanding, even though
+header traffic still flows.
 
 On the header path the checkers keep references of their own. The overflow
 checker computes the best hit and the probe match vector of every slot from
@@ -87,7 +92,9 @@ Top level (``dv/tb/top/``)
   scoreboard that checks every result in order, one per header, against the
   rule list of an epoch whose parity matches the result's generation bit and
   that lies between the commits completed and the commits pushed before the
-  header was accepted. A latency monitor measures every header. The tests
+  header was accepted. A latency monitor measures every header. It requires
+  28 cycles when the result queue was empty and at most CREDIT_LIMIT + 1 = 30
+  when the sink was ready through the header's life, in every test. The tests
   run at the default size (16 tables, 128 rows, 64 overflow entries), and
   some of them also at other sizes across the parameter range, as listed
   under Runs.
@@ -104,7 +111,8 @@ six_rule            The six-rule, two-field example of "Data Path Processing in 
                     the two fields, and headers that hit each rule and each overlap
 random_lookup       Random descriptors and rules in the tables and the overflow, random
                     headers with about 5% corrupted, gaps and stalls, overflow deletes,
-                    re-inserts and spills with commits under traffic
+                    re-inserts and spills with commits under traffic. At least one
+                    insert must spill, and results of both generations must be seen
 commit_midflight    Commits while headers are back to back, so that the flip lands
                     mid-pipeline
 commit_exact        Commits at random offsets in a stream of headers with few gaps, alone,
@@ -116,7 +124,7 @@ commit_exact        Commits at random offsets in a stream of headers with few ga
                     handshake and before its status is read, and every STATE read of G
                     must agree with the epochs of the headers around it
 latency             Back-to-back headers with short and long sink stalls. The latency is
-                    exactly 28 when the result queue is empty and at most 40 whenever
+                    exactly 28 when the result queue is empty and at most 30 whenever
                     the sink was ready through the header's life
 sink_stall_bound    The sink stalls with 28 results outstanding and is released at the
                     edge that accepts the next header, once for every wait from 0 to 36
@@ -126,15 +134,18 @@ sink_stall_bound    The sink stalls with 28 results outstanding and is released 
                     stalls. Every result is checked, no header may be accepted with more
                     than 28 results ahead, and every header with the sink ready must
                     stay within 30 cycles. The test prints the latency histogram
-throughput          Source always valid, sink always ready, 100,000 headers
+throughput          Source always valid, sink always ready, 100,000 headers, and one
+                    header accepted in every cycle
 mapped_v4           An IPv6 header from ::ffff:10.1.2.3 misses an IPv4 rule that names
                     the family, and a non-IP frame is classified with family neither
 ovf_not_duplicate   A table insert of a key inside a broader overflow rule with another
                     descriptor is OK, not DUPLICATE
-irq_status_level    Register reset values and byte strobes, status available as the FIFO
+irq_status_level    Register reset values and byte strobes with every unnamed bit read
+                    as zero, KICK_BOUND bits [31:8] ignored, status available as the FIFO
                     level (a clear by software leaves it set while a status waits),
                     FULL and INVALID pending bits
-cmd_fifo_full       A push to a full command FIFO is answered SLVERR and changes nothing
+cmd_fifo_full       A push to a full command FIFO is answered SLVERR and changes nothing,
+                    neither the FIFO level nor the staging registers
 csr_readback        Staging registers and every TABLE_DESC register read back what was
                     written or set
 set_tuple_reuse     A table whose rule was inserted and deleted before any commit takes a

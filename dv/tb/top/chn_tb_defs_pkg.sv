@@ -33,7 +33,6 @@ package chn_tb_defs_pkg;
   localparam int unsigned PIPELINE_DEPTH = 28;
   localparam int unsigned CREDIT_LIMIT = 29;
   localparam int unsigned SPEC_LATENCY_BOUND = CREDIT_LIMIT + 1;
-  localparam int unsigned LATENCY_REQUIREMENT = 40;
   localparam int unsigned WATCHDOG_CYCLES = 100_000;
 
   // BLOCK CONSTANTS

@@ -106,14 +106,37 @@ class chn_tb_env;
     chn_tb_report::progress();
   endtask
 
+  // Headers and commands are watched on their own as well, because traffic that keeps flowing
+  // would otherwise hide a command that never ends or a scoreboard that waits for it.
   task watchdog();
+    longint unsigned checked_cycle = vif.cycle;
+    longint unsigned status_cycle = vif.cycle;
+    int unsigned checked_seen = 0;
+    int unsigned statuses_seen = 0;
+    string stuck;
     forever begin
       @(posedge vif.clk);
       chn_tb_report::now = vif.cycle;
+      if (scoreboard.checked != checked_seen || source.accepted <= scoreboard.checked + dropped) begin
+        checked_seen  = scoreboard.checked;
+        checked_cycle = vif.cycle;
+      end
+      if (cpu.statuses != statuses_seen || cpu.outstanding.size() == 0) begin
+        statuses_seen = cpu.statuses;
+        status_cycle  = vif.cycle;
+      end
+      stuck = "";
       if (vif.cycle - chn_tb_report::last_progress > 64'(WATCHDOG_CYCLES)) begin
-        chn_tb_report::error($sformatf("hang: no progress for %0d cycles (headers %0d/%0d accepted, results %0d, commands %0d outstanding)",
-                                       WATCHDOG_CYCLES, source.accepted, source.queued,
-                                       sink.taken, cpu.outstanding.size()));
+        stuck = "no progress";
+      end else if (vif.cycle - checked_cycle > 64'(WATCHDOG_CYCLES)) begin
+        stuck = "no result checked";
+      end else if (vif.cycle - status_cycle > 64'(WATCHDOG_CYCLES)) begin
+        stuck = "no status";
+      end
+      if (stuck != "") begin
+        chn_tb_report::error($sformatf("hang: %s for %0d cycles (headers %0d/%0d accepted, results %0d taken and %0d checked, commands %0d outstanding)",
+                                       stuck, WATCHDOG_CYCLES, source.accepted, source.queued,
+                                       sink.taken, scoreboard.checked, cpu.outstanding.size()));
         finish();
       end
     end
@@ -167,10 +190,6 @@ class chn_tb_env;
                model.decided_count[1], model.decided_count[2], model.decided_count[3],
                model.decided_count[4], model.decided_count[5], model.decided_count[0]);
     end
-    if (scoreboard.over_spec_bound != 0) begin
-      $display("note: %0d headers with the sink ready exceeded the specification's bound of %0d cycles",
-               scoreboard.over_spec_bound, SPEC_LATENCY_BOUND);
-    end
   endfunction
 
   function string first_line(string text);
@@ -183,6 +202,14 @@ class chn_tb_env;
   endfunction
 
   function void finish();
+    if (cpu.outstanding.size() != 0) begin
+      chn_tb_report::error($sformatf("%0d commands ended without a status, the first %s",
+                                     cpu.outstanding.size(), cpu.outstanding[0].text()));
+    end
+    if (source.accepted != scoreboard.checked + dropped) begin
+      chn_tb_report::error($sformatf("%0d headers accepted, %0d results checked and %0d dropped by a reset",
+                                     source.accepted, scoreboard.checked, dropped));
+    end
     summary();
     if (chn_tb_report::errors == 0) begin
       $display("TEST %s: PASS", test_name);

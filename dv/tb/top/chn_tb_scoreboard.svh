@@ -18,7 +18,6 @@ class chn_tb_scoreboard;
   int unsigned ready_checked = 0;
   int unsigned max_ready_latency = 0;
   int unsigned max_latency = 0;
-  int unsigned over_spec_bound = 0;
   int unsigned fixed_latency_seen = 0;
 
   function new(virtual chn_tb_if vif, chn_tb_ref_model model, mailbox#(chn_tb_header) accepted_box,
@@ -94,16 +93,13 @@ class chn_tb_scoreboard;
         max_ready_latency = latency;
       end
       if (latency > SPEC_LATENCY_BOUND) begin
-        over_spec_bound++;
-      end
-      if (latency > LATENCY_REQUIREMENT) begin
         chn_tb_report::error($sformatf(
-                             "header %0d (%s) accepted in cycle %0d: latency %0d with the sink ready, limit %0d",
+                             "header %0d (%s) accepted in cycle %0d: latency %0d with the sink ready, bound %0d",
                              header.serial,
                              header.kind,
                              header.accept_cycle,
                              latency,
-                             LATENCY_REQUIREMENT
+                             SPEC_LATENCY_BOUND
                              ));
       end
     end

@@ -293,9 +293,7 @@ class chn_tb_test;
       end
     end
     $display("random_lookup: %0d commands before the first commit", cpu.pushed);
-    if (spilled_keys.size() == 0) begin
-      chn_tb_report::note("random_lookup: no insert spilled");
-    end
+    require(spilled_keys.size() != 0, "random_lookup: no insert spilled");
     foreach (spilled_keys[index]) begin
       push(OP_TABLE_INSERT, spill_table, stimulus.rule_key(spilled_keys[index], make_desc(20, 0)),
            '0, 3, 3);
@@ -328,6 +326,8 @@ class chn_tb_test;
       cpu.push(command(OP_COMMIT));
     end
     env.quiesce();
+    require(env.scoreboard.generation_count[0] != 0 && env.scoreboard.generation_count[1] != 0,
+            "random_lookup: no commit under traffic");
     $display("random_lookup: %0d spilled inserts, %0d results of generation 0, %0d of generation 1",
              model.spilled_count, env.scoreboard.generation_count[0],
              env.scoreboard.generation_count[1]);
@@ -442,6 +442,12 @@ class chn_tb_test;
       chn_tb_report::error($sformatf("throughput %0d/%0d is below 595/600", env.source.accepted,
                                      cycles));
     end
+
+    // With no update activity the block must take a header in every cycle
+    if (longint'(env.source.accepted) != cycles) begin
+      chn_tb_report::error($sformatf("%0d headers in %0d cycles with no updates, expected one a cycle",
+                                     env.source.accepted, cycles));
+    end
     env.quiesce();
   endtask
 
@@ -455,6 +461,16 @@ class chn_tb_test;
       default: return '1;
     endcase
   endfunction
+
+  // Staging words this bench has written, read back with their unnamed bits at zero
+  task automatic expect_staging(string when);
+    for (int unsigned index = 0; index < STAGE_WORDS; index++) begin
+      if (cpu.stage_known[index]) begin
+        expect_reg(REG_CMD_KEY0 + 12'(4 * index), '1, cpu.stage_value[index] & staging_mask(index),
+                   $sformatf("staging word %0d %s", index, when));
+      end
+    end
+  endtask
 
   task automatic csr_readback();
     logic [CSR_DATA_W-1:0] written[STAGE_WORDS];
@@ -629,9 +645,9 @@ class chn_tb_test;
   task automatic expect_pending(logic [2:0] value, string when);
     logic [CSR_DATA_W-1:0] data;
     cpu.read_reg(REG_IRQ_PENDING, data);
-    if (data[2:0] !== value) begin
-      chn_tb_report::error($sformatf("irq_status_level: IRQ_PENDING %03b %s, expected %03b",
-                                     data[2:0], when, value));
+    if (data !== 32'(value)) begin
+      chn_tb_report::error($sformatf("irq_status_level: IRQ_PENDING %08h %s, expected %03b",
+                                     data, when, value));
     end
   endtask
 
@@ -659,21 +675,21 @@ class chn_tb_test;
               8'(env.num_tables)};
     expect_reg(REG_ID, '1, ID_VALUE, "ID");
     expect_reg(REG_PARAMS, '1, params, "PARAMS");
-    expect_reg(REG_KICK_BOUND, 32'hFF, KICK_BOUND_RESET, "KICK_BOUND reset");
-    expect_reg(REG_EXC_ACTION, 32'hFFFF, EXC_ACTION_RESET, "EXC_ACTION reset");
-    expect_reg(REG_IRQ_ENABLE, 32'h7, 32'h0, "IRQ_ENABLE reset");
-    expect_reg(REG_IRQ_PENDING, 32'h7, 32'h0, "IRQ_PENDING reset");
+    expect_reg(REG_KICK_BOUND, '1, KICK_BOUND_RESET, "KICK_BOUND reset");
+    expect_reg(REG_EXC_ACTION, '1, EXC_ACTION_RESET, "EXC_ACTION reset");
+    expect_reg(REG_IRQ_ENABLE, '1, 32'h0, "IRQ_ENABLE reset");
+    expect_reg(REG_IRQ_PENDING, '1, 32'h0, "IRQ_PENDING reset");
     expect_reg(REG_STATUS_POP, '1, 32'h0, "STATUS_POP when empty");
     expect_reg(12'h0FC, '1, 32'h0, "unmapped address");
     cpu.write_reg(REG_KICK_BOUND, 32'd200);
-    expect_reg(REG_KICK_BOUND, 32'hFF, 32'd128, "KICK_BOUND after a write of 200");
-    cpu.write_reg(REG_KICK_BOUND, 32'd5);
-    expect_reg(REG_KICK_BOUND, 32'hFF, 32'd5, "KICK_BOUND after a write of 5");
+    expect_reg(REG_KICK_BOUND, '1, 32'd128, "KICK_BOUND after a write of 200");
+    cpu.write_reg(REG_KICK_BOUND, 32'hFFFF_FF05);
+    expect_reg(REG_KICK_BOUND, '1, 32'd5, "KICK_BOUND after a write of FFFFFF05");
     cpu.write_reg(REG_KICK_BOUND, KICK_BOUND_RESET);
     cpu.write_reg(REG_ID, 32'h0);
     expect_reg(REG_ID, '1, ID_VALUE, "ID after a write");
     cpu.write_reg(REG_EXC_ACTION, 32'h0000_FFFF, 4'b0001);
-    expect_reg(REG_EXC_ACTION, 32'hFFFF, 32'h0EFC, "EXC_ACTION after a write of the low byte");
+    expect_reg(REG_EXC_ACTION, '1, 32'h0EFC, "EXC_ACTION after a write of the low byte");
     cpu.write_reg(REG_EXC_ACTION, EXC_ACTION_RESET);
     expect_reg(REG_TABLE_DESC + 12'(8 * MAX_TABLES), '1, 32'h0, "TABLE_DESC past the tables");
   endtask
@@ -760,6 +776,7 @@ class chn_tb_test;
         cpu.read_reg(REG_STATE, state);
         require(32'(state[STATE_CMD_LEVEL_LSB+:4]) == CMD_FIFO_DEPTH || state[STATE_INIT_DONE],
                 "cmd_fifo_full: level changed by the refused push");
+        expect_staging("after the refused push");
       end
     end else begin
       chn_tb_report::note("cmd_fifo_full: initialization too short, full FIFO tested behind the status FIFO only");
@@ -790,6 +807,7 @@ class chn_tb_test;
     require(32'(cmd_level) == CMD_FIFO_DEPTH && 32'(status_level) == STATUS_FIFO_DEPTH,
             $sformatf("cmd_fifo_full: levels %0d and %0d after the refused push", cmd_level,
                       status_level));
+    expect_staging("after the refused commit");
     cpu.sync();
     cpu.collect(got);
     require(!got, "cmd_fifo_full: a status for the refused push");

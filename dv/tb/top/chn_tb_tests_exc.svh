@@ -394,7 +394,7 @@ class chn_tb_exc_test extends chn_tb_elephant_test;
       if (setting != 0) begin
         write_actions(settings[setting]);
       end
-      expect_reg(REG_EXC_ACTION, 32'hFFFF, {16'h0, settings[setting][15:2], 2'b00}, $sformatf(
+      expect_reg(REG_EXC_ACTION, '1, {16'h0, settings[setting][15:2], 2'b00}, $sformatf(
                  "EXC_ACTION after a write of %04h", settings[setting][15:0]));
       env.source.gap_permille = (setting % 2 == 0) ? 0 : 300;
       good_before = result_class_count[0];

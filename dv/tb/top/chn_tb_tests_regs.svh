@@ -1002,9 +1002,9 @@ class chn_tb_regs_test extends chn_tb_exc_test;
   task automatic expect_pending_bits(logic [2:0] value, string when);
     logic [CSR_DATA_W-1:0] data;
     cpu.read_reg(REG_IRQ_PENDING, data);
-    if (data[2:0] !== value) begin
-      chn_tb_report::error(
-          $sformatf("irq_pending: IRQ_PENDING %03b %s, expected %03b", data[2:0], when, value));
+    if (data !== 32'(value)) begin
+      chn_tb_report::error($sformatf(
+                           "irq_pending: IRQ_PENDING %08h %s, expected %03b", data, when, value));
     end
   endtask
 
@@ -1097,8 +1097,8 @@ class chn_tb_regs_test extends chn_tb_exc_test;
               ));
         end
         cpu.read_reg(REG_IRQ_ENABLE, data);
-        require(data[2:0] == enable, $sformatf(
-                "irq_pending: IRQ_ENABLE reads %03b after a write of %03b", data[2:0], enable));
+        require(data == 32'(enable), $sformatf(
+                "irq_pending: IRQ_ENABLE reads %08h after a write of %03b", data, enable));
         expect_pending_bits(pending, $sformatf("with enable %03b", enable));
       end
       set_enable(3'b000);
@@ -1555,10 +1555,10 @@ class chn_tb_regs_test extends chn_tb_exc_test;
     expect_reg(REG_ID, '1, ID_VALUE, "ID after reset");
     expect_reg(REG_PARAMS, '1, params_value(), "PARAMS after reset");
     expect_reg(REG_STATE, '1, 32'h0000_0011, "STATE after reset and two statuses read");
-    expect_reg(REG_KICK_BOUND, 32'hFF, KICK_BOUND_RESET, "KICK_BOUND after reset");
-    expect_reg(REG_EXC_ACTION, 32'hFFFF, EXC_ACTION_RESET, "EXC_ACTION after reset");
-    expect_reg(REG_IRQ_PENDING, 32'h7, 32'h4, "IRQ_PENDING after reset and one INVALID status");
-    expect_reg(REG_IRQ_ENABLE, 32'h7, 32'h1, "IRQ_ENABLE after the write of 1");
+    expect_reg(REG_KICK_BOUND, '1, KICK_BOUND_RESET, "KICK_BOUND after reset");
+    expect_reg(REG_EXC_ACTION, '1, EXC_ACTION_RESET, "EXC_ACTION after reset");
+    expect_reg(REG_IRQ_PENDING, '1, 32'h4, "IRQ_PENDING after reset and one INVALID status");
+    expect_reg(REG_IRQ_ENABLE, '1, 32'h1, "IRQ_ENABLE after the write of 1");
     expect_reg(REG_STATUS_POP, '1, 32'h0, "STATUS_POP after reset and two statuses read");
     for (int unsigned index = 0; index < CMD_KEY_WORDS; index++) begin
       expect_reg(REG_CMD_KEY0 + 12'(4 * index), '1, 32'h0, $sformatf("CMD_KEY%0d after reset", index

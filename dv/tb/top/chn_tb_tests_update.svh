@@ -732,7 +732,7 @@ class chn_tb_update_test extends chn_tb_test;
       deletes.push_back(cmd);
       if (index == 0) begin
         cpu.read_reg(REG_STATE, state);
-        queued = state[STATE_BUSY] && state[STATE_STATUS_LEVEL_LSB+:5] == 0;
+        queued = state[STATE_BUSY] && state[STATE_STATUS_LEVEL_LSB+:5] == 0 && !insert.done;
       end
     end
     settle();
@@ -996,7 +996,7 @@ class chn_tb_update_test extends chn_tb_test;
         continue;
       end
       delete_behind_move(table_num, key_flow, pair, moved_deleted, queued);
-      if (moved_deleted) begin
+      if (moved_deleted && queued) begin
         covered++;
       end
       $display(
@@ -1004,7 +1004,7 @@ class chn_tb_update_test extends chn_tb_test;
           table_num, pair[0], pair[1], moved_deleted, queued);
       sweep_and_check(table_num, $sformatf("sweep moved delete t%0d", table_num));
     end
-    check(covered != 0, "no delete met a rule moved by the insert in front of it");
+    check(covered != 0, "no delete queued behind an insert met the rule that insert moved");
     $display("update_corners: %0d inserts with a delete behind them met a moved rule", covered);
     corner_table = env.num_tables - 1;
 

@@ -31,8 +31,8 @@ Unit                        Job
                             compare and hit select per table
 ``chn_write_forward``       One registered copy of the engine's write command
                             for all tables
-``chn_overflow``            Ternary compare of every entry and the best-hit
-                            tree
+``chn_overflow``            s17 key register, ternary compare of every entry
+                            and the best-hit tree
 ``chn_resolver``            Best hit over the tables and the overflow
 ``chn_result``              Exception action, result queue, credit return
 ``chn_update_engine``       Commands, probes, kick-path search and moves,
@@ -91,7 +91,14 @@ mask and registered under the other cannot hit. No table keeps a full-row
 register.
 
 The overflow array compares all entries in s17 and reduces the 64 hits by
-two compare-and-select levels in each of s18, s19 and s20.
+two compare-and-select levels in each of s18, s19 and s20. The hash unit
+sends the output of its s16 probe mux (meta, key and descriptor) to the
+array unregistered, and the array registers its own s17 copy with the same
+enables and reset. The hash unit's s17 key therefore drives only the H3
+trees, and the array's copy only the 64 entry compares (19,712 compare
+inputs). The copy adds 311 flops (the key with the valid, probe and
+generation bits), and the descriptor register moved from the hash unit to
+the array.
 
 The engine owns every write port. It writes one entry, or one set of
 generation bits in a sync, in a cycle, over one bus that every table shares.

@@ -352,6 +352,33 @@ now proved.
        on the staging registers and KICK_BOUND; the overflow checker's on
        the mask and the entry load of every entry write; ``make formal``,
        ``make test-eng`` and ``make test-top``.
+   * - 27
+     - The s17 key register of mask and hash drove the H3 XOR trees of
+       every table and, through ``hash_ovf_key_s17``, the ternary compare of
+       all 64 overflow entries (19,712 compare inputs), across the block. The
+       same structure, one broadcast key register to many wide compares,
+       failed by -351 ps in the tuple table's layout (row 24). The case comes
+       from a read of the RTL, and no layout of the overflow array or the
+       hash unit shows the path yet.
+     - medium
+     - Mask and hash sends the output of its s16 mux unregistered
+       (``hash_ovf_meta_s16``, ``hash_ovf_key_s16``, ``hash_ovf_desc_s16``)
+       and the overflow array registers its own s17 key, descriptor and
+       valid, probe and generation bits with the same enables and reset.
+       The stage map, OVF_LAT and every result and probe response are
+       unchanged cycle for cycle. In unit synthesis without mapping, the
+       array at 16 entries has 11,563 flops instead of 11,216, and mask and
+       hash at 4 tables of 32 rows 2,659 instead of 2,695 (its descriptor
+       register moved to the array). Neither unit was timed or laid out
+       again.
+     - The overflow checker's best hit and probe match vector, against a
+       reference that registers the s17 slot from the s16 inputs without
+       the array's enable; the mask and hash checker's rows from the hash
+       unit's own s17 key; top-level tests ``random_lookup`` (seeds 1 and 2
+       at 16/128/64, seed 1 at 4/32/16 and 4/256/64), ``ovf_not_duplicate``,
+       ``update_corners``, ``kick_invariants``, ``protocol_cases``,
+       ``commit_midflight``, ``toggle_sweep`` and ``full_tie_order``; the
+       mutant rows of both units in ``make mutants``.
 
 Cases worked through and found sound: cuckoo moves with the copy written
 before the source is overwritten and both ways read in one cycle with write

@@ -66,9 +66,9 @@ module chn_acl_top
   chn_key_t                                                            ext_hash_key_s16;
 
   // mask and hash to overflow and tables
-  chn_meta_t                                                           hash_ovf_meta_s17;
-  chn_key_t                                                            hash_ovf_key_s17;
-  chn_desc_t                                                           hash_ovf_desc_s17;
+  chn_meta_t                                                           hash_ovf_meta_s16;
+  chn_key_t                                                            hash_ovf_key_s16;
+  chn_desc_t                                                           hash_ovf_desc_s16;
   chn_meta_t                                                           hash_tbl_meta_s19;
   logic           [      NUM_TABLES-1:0][     NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19;
   logic                                                                hash_tbl_readback_way_s19;
@@ -167,9 +167,9 @@ module chn_acl_top
       .hash_eng_probe_ready      (hash_eng_probe_ready),
       .eng_hash_probe            (eng_hash_probe),
       .eng_hash_tbl_desc         (eng_tbl_desc),
-      .hash_ovf_meta_s17         (hash_ovf_meta_s17),
-      .hash_ovf_key_s17          (hash_ovf_key_s17),
-      .hash_ovf_desc_s17         (hash_ovf_desc_s17),
+      .hash_ovf_meta_s16         (hash_ovf_meta_s16),
+      .hash_ovf_key_s16          (hash_ovf_key_s16),
+      .hash_ovf_desc_s16         (hash_ovf_desc_s16),
       .hash_tbl_meta_s19         (hash_tbl_meta_s19),
       .hash_tbl_row_s19          (hash_tbl_row_s19),
       .hash_tbl_readback_way_s19 (hash_tbl_readback_way_s19),
@@ -236,9 +236,9 @@ module chn_acl_top
   ) u_overflow (
       .clk              (clk),
       .rst_n            (rst_sync_n),
-      .hash_ovf_meta_s17(hash_ovf_meta_s17),
-      .hash_ovf_key_s17 (hash_ovf_key_s17),
-      .hash_ovf_desc_s17(hash_ovf_desc_s17),
+      .hash_ovf_meta_s16(hash_ovf_meta_s16),
+      .hash_ovf_key_s16 (hash_ovf_key_s16),
+      .hash_ovf_desc_s16(hash_ovf_desc_s16),
       .eng_ovf_wr       (eng_ovf_wr),
       .ovf_rsv_hit_s21  (ovf_rsv_hit_s21),
       .ovf_eng_match_s21(ovf_eng_match_s21),

@@ -17,9 +17,9 @@ module chn_mask_hash
     input  chn_probe_t                                           eng_hash_probe,
     input  chn_desc_t  [NUM_TABLES-1:0]                          eng_hash_tbl_desc,
     // to the overflow array
-    output chn_meta_t                                            hash_ovf_meta_s17,
-    output chn_key_t                                             hash_ovf_key_s17,
-    output chn_desc_t                                            hash_ovf_desc_s17,
+    output chn_meta_t                                            hash_ovf_meta_s16,
+    output chn_key_t                                             hash_ovf_key_s16,
+    output chn_desc_t                                            hash_ovf_desc_s16,
     // to the tables
     output chn_meta_t                                            hash_tbl_meta_s19,
     output logic       [NUM_TABLES-1:0][NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19,
@@ -71,9 +71,11 @@ module chn_mask_hash
   // ---------------------------------------------------------------------------
   logic            header_s16;
   logic            probe_take_s16;
+  chn_meta_t       meta_s16;
+  chn_key_t        key_s16;
+  chn_desc_t       desc_s16;
   chn_meta_t       meta_s17;
   chn_key_t        key_s17;
-  chn_desc_t       desc_s17;
   logic            row_mode_s17;
   row_t            probe_row_s17;
   logic            readback_way_s17;
@@ -83,38 +85,51 @@ module chn_mask_hash
   assign hash_eng_probe_ready = !header_s16;
   assign probe_take_s16 = eng_hash_probe_valid && !header_s16;
 
+  always_comb begin
+    if (header_s16) begin
+      meta_s16       = ext_hash_meta_s16;
+      meta_s16.probe = 1'b0;
+    end else begin
+      meta_s16 = '{valid: 1'b0, probe: probe_take_s16, gen: 1'b0, exc_class: EXC_NONE};
+    end
+  end
+
+  assign key_s16 = header_s16 ? ext_hash_key_s16 : eng_hash_probe.key;
+  assign desc_s16 = header_s16 ? '0 : eng_hash_probe.desc;
+
+  // The overflow array registers its own s17 copy, so the key register below
+  // drives only the H3 trees and the s18 key.
+  assign hash_ovf_meta_s16 = meta_s16;
+  assign hash_ovf_key_s16 = key_s16;
+  assign hash_ovf_desc_s16 = desc_s16;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meta_s17 <= '0;
-    end else if (header_s16) begin
-      meta_s17       <= ext_hash_meta_s16;
-      meta_s17.probe <= 1'b0;
     end else begin
-      meta_s17 <= '{valid: 1'b0, probe: probe_take_s16, gen: 1'b0, exc_class: EXC_NONE};
+      meta_s17 <= meta_s16;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (header_s16 || probe_take_s16) begin
+      key_s17 <= key_s16;
     end
   end
 
   always_ff @(posedge clk) begin
     if (header_s16) begin
-      key_s17           <= ext_hash_key_s16;
-      desc_s17          <= '0;
       row_mode_s17      <= 1'b0;
       probe_row_s17     <= '0;
       readback_way_s17  <= 1'b0;
       readback_slot_s17 <= '0;
     end else if (probe_take_s16) begin
-      key_s17           <= eng_hash_probe.key;
-      desc_s17          <= eng_hash_probe.desc;
       row_mode_s17      <= eng_hash_probe.row_mode;
       probe_row_s17     <= eng_hash_probe.row[ROW_BITS-1:0];
       readback_way_s17  <= eng_hash_probe.readback_way;
       readback_slot_s17 <= eng_hash_probe.readback_slot;
     end
   end
-
-  assign hash_ovf_meta_s17 = meta_s17;
-  assign hash_ovf_key_s17  = key_s17;
-  assign hash_ovf_desc_s17 = desc_s17;
 
   // ---------------------------------------------------------------------------
   // S17 MASK AND GROUP PARITIES

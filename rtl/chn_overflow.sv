@@ -7,10 +7,10 @@ module chn_overflow
     input  logic                                             clk,
     input  logic                                             rst_n,
     /* verilator lint_off UNUSEDSIGNAL */  // exception class
-    input  chn_meta_t                                        hash_ovf_meta_s17,
+    input  chn_meta_t                                        hash_ovf_meta_s16,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  chn_key_t                                         hash_ovf_key_s17,
-    input  chn_desc_t                                        hash_ovf_desc_s17,
+    input  chn_key_t                                         hash_ovf_key_s16,
+    input  chn_desc_t                                        hash_ovf_desc_s16,
     /* verilator lint_off UNUSEDSIGNAL */  // entry_en, carried by entry_load
     input  chn_ovf_wr_t                                      eng_ovf_wr,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -19,8 +19,10 @@ module chn_overflow
     output logic        [OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0] ovf_eng_valid
 );
 
-  // The compare fills s17 and the tree the stages s18 to s21, with its levels
-  // spread evenly over them. A shallow tree leaves stages for a tail delay.
+  // The compare takes s17, and the tree's levels are spread evenly over s18 to
+  // s20, each stage ending in a register. At 64 entries that is two levels a
+  // stage and the last register is the s21 output. A smaller array can finish
+  // a stage early, and a tail register then carries its best hit to s21.
   localparam int unsigned TREE_STAGES = OVF_LAT - 1;
   localparam int unsigned LEVELS = $clog2(OVERFLOW_ENTRIES);
   localparam int unsigned LEAVES = 1 << LEVELS;
@@ -41,6 +43,40 @@ module chn_overflow
   end
 
   // ---------------------------------------------------------------------------
+  // S17 KEY REGISTERS
+  // ---------------------------------------------------------------------------
+  // Mask and hash sends its s16 mux output, and the array keeps its own s17
+  // copy, so that one register bank does not drive both the H3 trees and the
+  // compares of every entry across the block.
+  logic      header_s17;
+  logic      probe_s17;
+  logic      gen_s17;
+  chn_key_t  key_s17;
+  chn_desc_t desc_s17;
+  logic      load_s17;
+
+  assign load_s17 = hash_ovf_meta_s16.valid || hash_ovf_meta_s16.probe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      header_s17 <= 1'b0;
+      probe_s17  <= 1'b0;
+      gen_s17    <= 1'b0;
+    end else begin
+      header_s17 <= hash_ovf_meta_s16.valid;
+      probe_s17  <= hash_ovf_meta_s16.probe;
+      gen_s17    <= hash_ovf_meta_s16.gen;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_s17) begin
+      key_s17  <= hash_ovf_key_s16;
+      desc_s17 <= hash_ovf_desc_s16;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // SLOT CONTROL
   // ---------------------------------------------------------------------------
   logic                   slot_busy_s17;
@@ -48,7 +84,7 @@ module chn_overflow
   logic [TREE_STAGES-1:0] slot_probe_q;
   logic [TREE_STAGES-1:0] slot_busy_q;
 
-  assign slot_busy_s17 = hash_ovf_meta_s17.valid || hash_ovf_meta_s17.probe;
+  assign slot_busy_s17 = header_s17 || probe_s17;
   assign slot_busy_q   = slot_header_q | slot_probe_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -56,8 +92,8 @@ module chn_overflow
       slot_header_q <= '0;
       slot_probe_q  <= '0;
     end else begin
-      slot_header_q <= {slot_header_q[TREE_STAGES-2:0], hash_ovf_meta_s17.valid};
-      slot_probe_q  <= {slot_probe_q[TREE_STAGES-2:0], hash_ovf_meta_s17.probe};
+      slot_header_q <= {slot_header_q[TREE_STAGES-2:0], header_s17};
+      slot_probe_q  <= {slot_probe_q[TREE_STAGES-2:0], probe_s17};
     end
   end
 
@@ -110,11 +146,10 @@ module chn_overflow
     assign ovf_eng_valid[entry] = valid_q;
 
     // ternary compare
-    assign key_equal_s17 = (hash_ovf_key_s17 & rule_q.mask) == rule_q.value;
-    assign entry_hit_s17[entry] = hash_ovf_meta_s17.valid && key_equal_s17
-        && valid_q[hash_ovf_meta_s17.gen];
-    assign entry_match_s17[entry] = hash_ovf_meta_s17.probe && key_equal_s17
-        && (rule_q.desc == hash_ovf_desc_s17) && (valid_q != '0);
+    assign key_equal_s17 = (key_s17 & rule_q.mask) == rule_q.value;
+    assign entry_hit_s17[entry] = header_s17 && key_equal_s17 && valid_q[gen_s17];
+    assign entry_match_s17[entry] = probe_s17 && key_equal_s17 && (rule_q.desc == desc_s17)
+        && (valid_q != '0);
 
     // Priority and rule index are read a cycle after the compare. This is safe
     // because the engine rewrites an entry only while both its valid bits are clear.
@@ -139,7 +174,7 @@ module chn_overflow
   logic [OVF_LAT-1:0][OVERFLOW_ENTRIES-1:0] match_q;  // s18 .. s21
 
   always_ff @(posedge clk) begin
-    if (hash_ovf_meta_s17.probe) begin
+    if (probe_s17) begin
       match_q[0] <= entry_match_s17;
     end
     for (int unsigned stage = 1; stage < OVF_LAT; stage++) begin

@@ -14,13 +14,13 @@ module chn_mask_hash_checker
     input logic                                                 eng_hash_probe_valid,
     input logic                                                 hash_eng_probe_ready,
     input chn_probe_t                                           eng_hash_probe,
-    input logic                                                 ovf_meta_valid_s17,
-    input logic                                                 ovf_meta_probe_s17,
+    input logic                                                 meta_valid_s17,
+    input logic                                                 meta_probe_s17,
     input logic                                                 tbl_meta_valid_s19,
     input logic                                                 tbl_meta_probe_s19,
     input logic       [NUM_TABLES-1:0][NUM_WAYS-1:0][ROW_W-1:0] hash_tbl_row_s19,
     input chn_key_t                                             hash_tbl_key_s19,
-    input chn_key_t                                             ovf_key_s17,
+    input chn_key_t                                             key_s17,
     input chn_desc_t  [NUM_TABLES-1:0]                          table_desc_q,
     input chn_key_t   [NUM_TABLES-1:0]                          table_mask_q
 );
@@ -39,7 +39,7 @@ module chn_mask_hash_checker
   else $error("probe flag set on the extractor slot");
 
   a_header_probe_exclusive_s17 :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ovf_meta_valid_s17 && ovf_meta_probe_s17))
+  assert property (@(posedge clk) disable iff (!rst_n) !(meta_valid_s17 && meta_probe_s17))
   else $error("header and probe in the same slot at s17");
 
   a_header_probe_exclusive_s19 :
@@ -62,11 +62,11 @@ module chn_mask_hash_checker
   else $error("probe dropped or changed before it was accepted");
 
   a_probe_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) probe_accept_s16 |=> ovf_meta_probe_s17)
+  assert property (@(posedge clk) disable iff (!rst_n) probe_accept_s16 |=> meta_probe_s17)
   else $error("accepted probe missing at s17");
 
   a_probe_not_invented :
-  assert property (@(posedge clk) disable iff (!rst_n) !probe_accept_s16 |=> !ovf_meta_probe_s17)
+  assert property (@(posedge clk) disable iff (!rst_n) !probe_accept_s16 |=> !meta_probe_s17)
   else $error("probe at s17 that was never accepted");
 
   a_probe_row_in_range :
@@ -127,9 +127,9 @@ module chn_mask_hash_checker
     chn_key_t masked_key;
     masked_key = '0;
     expected_row_s17 = '0;
-    if (ovf_meta_valid_s17 || ovf_meta_probe_s17) begin
+    if (meta_valid_s17 || meta_probe_s17) begin
       for (int unsigned table_index = 0; table_index < NUM_TABLES; table_index++) begin
-        masked_key = ovf_key_s17 & table_mask_q[table_index];
+        masked_key = key_s17 & table_mask_q[table_index];
         for (int unsigned way = 0; way < NUM_WAYS; way++) begin
           expected_row_s17[table_index][way] = row_mode_s17 ? probe_row_s17 :
               h3_row(masked_key, TABLE_W'(table_index), 1'(way));
@@ -199,13 +199,13 @@ bind chn_mask_hash chn_mask_hash_checker #(
     .eng_hash_probe_valid(eng_hash_probe_valid),
     .hash_eng_probe_ready(hash_eng_probe_ready),
     .eng_hash_probe      (eng_hash_probe),
-    .ovf_meta_valid_s17  (hash_ovf_meta_s17.valid),
-    .ovf_meta_probe_s17  (hash_ovf_meta_s17.probe),
+    .meta_valid_s17      (meta_s17.valid),
+    .meta_probe_s17      (meta_s17.probe),
     .tbl_meta_valid_s19  (hash_tbl_meta_s19.valid),
     .tbl_meta_probe_s19  (hash_tbl_meta_s19.probe),
     .hash_tbl_row_s19    (hash_tbl_row_s19),
     .hash_tbl_key_s19    (hash_tbl_key_s19),
-    .ovf_key_s17         (hash_ovf_key_s17),
+    .key_s17             (key_s17),
     .table_desc_q        (desc_q),
     .table_mask_q        (mask_q)
 );

@@ -9,7 +9,7 @@ module chn_overflow_checker
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
-    input chn_meta_t                                        hash_ovf_meta_s17,
+    input chn_meta_t                                        hash_ovf_meta_s16,
     input chn_ovf_wr_t                                      eng_ovf_wr,
     input chn_hit_t                                         ovf_rsv_hit_s21,
     input logic        [OVERFLOW_ENTRIES-1:0][NUM_GENS-1:0] ovf_eng_valid
@@ -18,16 +18,16 @@ module chn_overflow_checker
   // ---------------------------------------------------------------------------
   // SLOT TRACKING
   // ---------------------------------------------------------------------------
-  logic [OVF_LAT-1:0] header_q;  // s18 .. s21
-  logic [OVF_LAT-1:0] probe_q;
+  logic [OVF_LAT:0] header_q;  // s17 .. s21
+  logic [OVF_LAT:0] probe_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       header_q <= '0;
       probe_q  <= '0;
     end else begin
-      header_q <= {header_q[OVF_LAT-2:0], hash_ovf_meta_s17.valid};
-      probe_q  <= {probe_q[OVF_LAT-2:0], hash_ovf_meta_s17.probe};
+      header_q <= {header_q[OVF_LAT-1:0], hash_ovf_meta_s16.valid};
+      probe_q  <= {probe_q[OVF_LAT-1:0], hash_ovf_meta_s16.probe};
     end
   end
 
@@ -36,7 +36,7 @@ module chn_overflow_checker
   // ---------------------------------------------------------------------------
   a_header_or_probe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(hash_ovf_meta_s17.valid && hash_ovf_meta_s17.probe));
+      !(hash_ovf_meta_s16.valid && hash_ovf_meta_s16.probe));
 
   a_sync_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -63,8 +63,9 @@ module chn_overflow_checker
 
   a_write_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
-      entry_write |-> eng_ovf_wr.mask == chn_desc_mask(eng_ovf_wr.desc)
-          && (eng_ovf_wr.entry.key & eng_ovf_wr.mask) == eng_ovf_wr.entry.key);
+      entry_write |-> eng_ovf_wr.mask == chn_desc_mask(
+      eng_ovf_wr.desc
+  ) && (eng_ovf_wr.entry.key & eng_ovf_wr.mask) == eng_ovf_wr.entry.key);
 
   a_write_entry_load :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -75,11 +76,11 @@ module chn_overflow_checker
   // ---------------------------------------------------------------------------
   a_miss_fields_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      header_q[OVF_LAT-1] && !ovf_rsv_hit_s21.hit
+      header_q[OVF_LAT] && !ovf_rsv_hit_s21.hit
       |-> ovf_rsv_hit_s21.prio == '0 && ovf_rsv_hit_s21.rule == '0);
 
   a_probe_no_hit :
-  assert property (@(posedge clk) disable iff (!rst_n) probe_q[OVF_LAT-1] |-> !ovf_rsv_hit_s21.hit);
+  assert property (@(posedge clk) disable iff (!rst_n) probe_q[OVF_LAT] |-> !ovf_rsv_hit_s21.hit);
 
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
@@ -102,9 +103,9 @@ module chn_overflow_hit_checker
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
-    input chn_meta_t                                        hash_ovf_meta_s17,
-    input chn_key_t                                         hash_ovf_key_s17,
-    input chn_desc_t                                        hash_ovf_desc_s17,
+    input chn_meta_t                                        hash_ovf_meta_s16,
+    input chn_key_t                                         hash_ovf_key_s16,
+    input chn_desc_t                                        hash_ovf_desc_s16,
     input chn_ovf_wr_t                                      eng_ovf_wr,
     input chn_hit_t                                         ovf_rsv_hit_s21,
     input logic        [OVERFLOW_ENTRIES-1:0]               ovf_eng_match_s21,
@@ -126,6 +127,26 @@ module chn_overflow_hit_checker
     assign entry_rule[entry]  = g_entry[entry].rule_q.rule;
   end
 
+  // The s17 slot is registered here from the s16 inputs in every cycle,
+  // without the array's load enable, so the reference shares no register
+  // with the compare it checks.
+  chn_meta_t slot_meta_s17;
+  chn_key_t  slot_key_s17;
+  chn_desc_t slot_desc_s17;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_meta_s17 <= '0;
+    end else begin
+      slot_meta_s17 <= hash_ovf_meta_s16;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_key_s17  <= hash_ovf_key_s16;
+    slot_desc_s17 <= hash_ovf_desc_s16;
+  end
+
   // s17 reference
   // Entries are visited in ascending order and replace the best only when
   // strictly better, so a full tie keeps the lower entry.
@@ -137,17 +158,17 @@ module chn_overflow_hit_checker
     key_equal = 1'b0;
     best_s17  = '0;
     match_s17 = '0;
-    if (hash_ovf_meta_s17.valid || hash_ovf_meta_s17.probe) begin
+    if (slot_meta_s17.valid || slot_meta_s17.probe) begin
       for (int unsigned entry = 0; entry < OVERFLOW_ENTRIES; entry++) begin
-        key_equal = (hash_ovf_key_s17 & entry_mask[entry]) == entry_value[entry];
-        if (hash_ovf_meta_s17.valid && key_equal && ovf_eng_valid[entry][hash_ovf_meta_s17.gen]
+        key_equal = (slot_key_s17 & entry_mask[entry]) == entry_value[entry];
+        if (slot_meta_s17.valid && key_equal && ovf_eng_valid[entry][slot_meta_s17.gen]
             && (!best_s17.hit || (entry_prio[entry] > best_s17.prio)
             || ((entry_prio[entry] == best_s17.prio) && (entry_rule[entry] < best_s17.rule))))
         begin
           best_s17 = '{hit: 1'b1, prio: entry_prio[entry], rule: entry_rule[entry]};
         end
-        match_s17[entry] = hash_ovf_meta_s17.probe && key_equal
-            && (entry_desc[entry] == hash_ovf_desc_s17) && (ovf_eng_valid[entry] != '0);
+        match_s17[entry] = slot_meta_s17.probe && key_equal
+            && (entry_desc[entry] == slot_desc_s17) && (ovf_eng_valid[entry] != '0);
       end
     end
   end
@@ -163,8 +184,8 @@ module chn_overflow_hit_checker
       header_q <= '0;
       probe_q  <= '0;
     end else begin
-      header_q <= {header_q[OVF_LAT-2:0], hash_ovf_meta_s17.valid};
-      probe_q  <= {probe_q[OVF_LAT-2:0], hash_ovf_meta_s17.probe};
+      header_q <= {header_q[OVF_LAT-2:0], slot_meta_s17.valid};
+      probe_q  <= {probe_q[OVF_LAT-2:0], slot_meta_s17.probe};
     end
   end
 

@@ -26,9 +26,9 @@ module chn_mut_engine_overflow
     input  logic                                                 probe_rsp_valid_s21,
     input  chn_probe_rsp_t [  NUM_TABLES-1:0]                    tbl_eng_rsp_s21,
     // overflow lookup
-    input  chn_meta_t                                            hash_ovf_meta_s17,
-    input  chn_key_t                                             hash_ovf_key_s17,
-    input  chn_desc_t                                            hash_ovf_desc_s17,
+    input  chn_meta_t                                            hash_ovf_meta_s16,
+    input  chn_key_t                                             hash_ovf_key_s16,
+    input  chn_desc_t                                            hash_ovf_desc_s16,
     output chn_hit_t                                             ovf_rsv_hit_s21,
     // table writes and state
     output chn_tbl_wr_t                                          eng_tbl_wr,
@@ -79,9 +79,9 @@ module chn_mut_engine_overflow
   ) u_overflow (
       .clk              (clk),
       .rst_n            (rst_n),
-      .hash_ovf_meta_s17(hash_ovf_meta_s17),
-      .hash_ovf_key_s17 (hash_ovf_key_s17),
-      .hash_ovf_desc_s17(hash_ovf_desc_s17),
+      .hash_ovf_meta_s16(hash_ovf_meta_s16),
+      .hash_ovf_key_s16 (hash_ovf_key_s16),
+      .hash_ovf_desc_s16(hash_ovf_desc_s16),
       .eng_ovf_wr       (eng_ovf_wr),
       .ovf_rsv_hit_s21  (ovf_rsv_hit_s21),
       .ovf_eng_match_s21(ovf_eng_match_s21),

@@ -17,6 +17,7 @@ package chn_acl_pkg;
   localparam int unsigned OVF_INDEX_W = 6;  // overflow entry number
   localparam int unsigned NUM_WAYS = 2;
   localparam int unsigned SLOTS_PER_BUCKET = 4;
+  localparam int unsigned BUCKET_SLOT_W = $clog2(SLOTS_PER_BUCKET);
   localparam int unsigned SLOTS_PER_ROW = NUM_WAYS * SLOTS_PER_BUCKET;
   localparam int unsigned OCC_W = $clog2(MAX_ROWS_PER_WAY * SLOTS_PER_ROW + 1);  // slots of a table
 
@@ -93,26 +94,32 @@ package chn_acl_pkg;
   // TUPLE DESCRIPTOR
   // ---------------------------------------------------------------------------
   // One prefix length per key field, counted from the field's top bit.
+  localparam int unsigned ADDR_LEN_W = $clog2(ADDR_W + 1);
+  localparam int unsigned L4_LEN_W = $clog2(L4_W + 1);
+  localparam int unsigned PROTO_LEN_W = $clog2(PROTO_W + 1);
+  localparam int unsigned FAMILY_LEN_W = $clog2(FAMILY_W + 1);
+  localparam int unsigned IN_PORT_LEN_W = $clog2(IN_PORT_W + 1);
+
   typedef struct packed {
-    logic [7:0] src_addr_len;  // [35:28] 0..128
-    logic [7:0] dst_addr_len;  // [27:20] 0..128
-    logic [4:0] src_l4_len;    // [19:15] 0..16
-    logic [4:0] dst_l4_len;    // [14:10] 0..16
-    logic [3:0] protocol_len;  // [9:6]   0..8
-    logic [1:0] family_len;    // [5:4]   0..2
-    logic [3:0] in_port_len;   // [3:0]   0..10
+    logic [ADDR_LEN_W-1:0]    src_addr_len;  // [35:28] 0..128
+    logic [ADDR_LEN_W-1:0]    dst_addr_len;  // [27:20] 0..128
+    logic [L4_LEN_W-1:0]      src_l4_len;    // [19:15] 0..16
+    logic [L4_LEN_W-1:0]      dst_l4_len;    // [14:10] 0..16
+    logic [PROTO_LEN_W-1:0]   protocol_len;  // [9:6]   0..8
+    logic [FAMILY_LEN_W-1:0]  family_len;    // [5:4]   0..2
+    logic [IN_PORT_LEN_W-1:0] in_port_len;   // [3:0]   0..10
   } chn_desc_t;
 
   localparam int unsigned DESC_W = $bits(chn_desc_t);
 
   function automatic logic chn_desc_legal(chn_desc_t desc);
-    return desc.src_addr_len <= 8'(ADDR_W)
-        && desc.dst_addr_len <= 8'(ADDR_W)
-        && desc.src_l4_len <= 5'(L4_W)
-        && desc.dst_l4_len <= 5'(L4_W)
-        && desc.protocol_len <= 4'(PROTO_W)
-        && desc.family_len <= 2'(FAMILY_W)
-        && desc.in_port_len <= 4'(IN_PORT_W);
+    return desc.src_addr_len <= ADDR_LEN_W'(ADDR_W)
+        && desc.dst_addr_len <= ADDR_LEN_W'(ADDR_W)
+        && desc.src_l4_len <= L4_LEN_W'(L4_W)
+        && desc.dst_l4_len <= L4_LEN_W'(L4_W)
+        && desc.protocol_len <= PROTO_LEN_W'(PROTO_W)
+        && desc.family_len <= FAMILY_LEN_W'(FAMILY_W)
+        && desc.in_port_len <= IN_PORT_LEN_W'(IN_PORT_W);
   endfunction
 
   // top len bits of a width-bit field set; len is never above width here
@@ -159,7 +166,10 @@ package chn_acl_pkg;
   // ---------------------------------------------------------------------------
   // EXCEPTION CLASSES AND ACTIONS
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
+  localparam int unsigned NUM_EXC = 8;
+  localparam int unsigned EXC_W = $clog2(NUM_EXC);
+
+  typedef enum logic [EXC_W-1:0] {
     EXC_NONE       = 3'd0,
     EXC_TRUNCATED  = 3'd1,
     EXC_BAD_VER    = 3'd2,
@@ -170,9 +180,9 @@ package chn_acl_pkg;
     EXC_NOT_IP     = 3'd7
   } chn_exc_e;
 
-  localparam int unsigned NUM_EXC = 8;
+  localparam int unsigned ACTION_W = 2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [ACTION_W-1:0] {
     ACT_CLASSIFY = 2'd0,
     ACT_PERMIT   = 2'd1,
     ACT_DROP     = 2'd2,
@@ -219,15 +229,18 @@ package chn_acl_pkg;
     logic [MATCH_SRC_W-1:0] source;
   } chn_winner_t;
 
+  // action down to rule; gen and hit are one bit each
+  localparam int unsigned RESULT_USED_W = ACTION_W + EXC_W + 2 + MATCH_SRC_W + PRIO_W + RULE_W;
+
   typedef struct packed {
-    logic [21:0]            reserved;   // [63:42] zero
-    chn_action_e            action;     // [41:40]
-    chn_exc_e               exc_class;  // [39:37]
-    logic                   gen;        // [36]
-    logic                   hit;        // [35]
-    logic [MATCH_SRC_W-1:0] source;     // [34:30]
-    logic [PRIO_W-1:0]      prio;       // [29:14]
-    logic [RULE_W-1:0]      rule;       // [13:0]
+    logic [RESULT_W-RESULT_USED_W-1:0] reserved;   // [63:42] zero
+    chn_action_e                       action;     // [41:40]
+    chn_exc_e                          exc_class;  // [39:37]
+    logic                              gen;        // [36]
+    logic                              hit;        // [35]
+    logic [MATCH_SRC_W-1:0]            source;     // [34:30]
+    logic [PRIO_W-1:0]                 prio;       // [29:14]
+    logic [RULE_W-1:0]                 rule;       // [13:0]
   } chn_result_t;
 
   // ---------------------------------------------------------------------------
@@ -237,12 +250,12 @@ package chn_acl_pkg;
   // row in every table and way. Every table reads back the entry at
   // (readback_way, readback_slot) of the rows it reads.
   typedef struct packed {
-    logic             row_mode;
-    logic [ROW_W-1:0] row;
-    logic             readback_way;
-    logic [1:0]       readback_slot;
-    chn_desc_t        desc;           // for the overflow exact match
-    chn_key_t         key;
+    logic                     row_mode;
+    logic [ROW_W-1:0]         row;
+    logic                     readback_way;
+    logic [BUCKET_SLOT_W-1:0] readback_slot;
+    chn_desc_t                desc;           // for the overflow exact match
+    chn_key_t                 key;
   } chn_probe_t;
 
   typedef struct packed {
@@ -258,31 +271,31 @@ package chn_acl_pkg;
   // A sync write sets, in every table and way at row, the generation bit
   // named by valid_en of each slot to that table's sync bits.
   typedef struct packed {
-    logic                en;
-    logic                sync;
-    logic [TABLE_W-1:0]  table_id;
-    logic                way;
-    logic [ROW_W-1:0]    row;
-    logic [1:0]          slot;
-    logic                entry_en;  // key, priority and rule index
-    logic [NUM_GENS-1:0] valid_en;  // generation bits written
-    chn_entry_t          entry;
+    logic                     en;
+    logic                     sync;
+    logic [TABLE_W-1:0]       table_id;
+    logic                     way;
+    logic [ROW_W-1:0]         row;
+    logic [BUCKET_SLOT_W-1:0] slot;
+    logic                     entry_en;  // key, priority and rule index
+    logic [NUM_GENS-1:0]      valid_en;  // generation bits written
+    chn_entry_t               entry;
   } chn_tbl_wr_t;
 
   typedef struct packed {
-    logic             way;
-    logic [ROW_W-1:0] row;
-    logic [1:0]       slot;
+    logic                     way;
+    logic [ROW_W-1:0]         row;
+    logic [BUCKET_SLOT_W-1:0] slot;
   } chn_slot_loc_t;
 
   // The part of a table write that a read of the same row in the same cycle
   // merges into its data, one cycle later.
   typedef struct packed {
-    logic                sync;
-    logic [1:0]          slot;
-    logic                entry_en;
-    logic [NUM_GENS-1:0] valid_en;
-    chn_entry_t          entry;
+    logic                     sync;
+    logic [BUCKET_SLOT_W-1:0] slot;
+    logic                     entry_en;
+    logic [NUM_GENS-1:0]      valid_en;
+    chn_entry_t               entry;
   } chn_tbl_fwd_t;
 
   /* verilator lint_off UNUSEDSIGNAL */  // enable, table, way and row
@@ -315,7 +328,9 @@ package chn_acl_pkg;
   // ---------------------------------------------------------------------------
   // COMMANDS AND STATUSES
   // ---------------------------------------------------------------------------
-  typedef enum logic [3:0] {
+  localparam int unsigned OPCODE_W = 4;
+
+  typedef enum logic [OPCODE_W-1:0] {
     OP_TABLE_INSERT = 4'd1,
     OP_TABLE_DELETE = 4'd2,
     OP_OVF_INSERT   = 4'd3,
@@ -327,13 +342,13 @@ package chn_acl_pkg;
   localparam int unsigned TAG_W = 8;
 
   typedef struct packed {
-    logic [3:0]         opcode;    // chn_opcode_e, other values are refused
-    logic [TABLE_W-1:0] table_id;
-    logic [TAG_W-1:0]   tag;
-    chn_desc_t          desc;
-    logic [PRIO_W-1:0]  prio;
-    logic [RULE_W-1:0]  rule;
-    chn_key_t           key;
+    logic [OPCODE_W-1:0] opcode;    // chn_opcode_e, other values are refused
+    logic [TABLE_W-1:0]  table_id;
+    logic [TAG_W-1:0]    tag;
+    chn_desc_t           desc;
+    logic [PRIO_W-1:0]   prio;
+    logic [RULE_W-1:0]   rule;
+    chn_key_t            key;
   } chn_cmd_t;
 
   typedef enum logic [3:0] {
@@ -347,13 +362,13 @@ package chn_acl_pkg;
 
   // status word bits [27:0]; bit 31 of the register read marks a valid pop
   typedef struct packed {
-    logic [TAG_W-1:0]   tag;       // [27:20]
-    logic [TABLE_W-1:0] table_id;  // [19:16]
-    logic [ROW_W-1:0]   row;       // [15:8] row, or overflow entry
-    logic [1:0]         slot;      // [7:6]
-    logic               way;       // [5]
-    logic               overflow;  // [4]
-    chn_status_e        code;      // [3:0]
+    logic [TAG_W-1:0]         tag;       // [27:20]
+    logic [TABLE_W-1:0]       table_id;  // [19:16]
+    logic [ROW_W-1:0]         row;       // [15:8] row, or overflow entry
+    logic [BUCKET_SLOT_W-1:0] slot;      // [7:6]
+    logic                     way;       // [5]
+    logic                     overflow;  // [4]
+    chn_status_e              code;      // [3:0]
   } chn_sts_t;
 
   typedef enum logic [3:0] {
@@ -463,12 +478,12 @@ package chn_acl_pkg;
   } chn_rule_reg_t;
 
   typedef struct packed {
-    logic [7:0]         reserved_31_24;
-    logic [TAG_W-1:0]   tag;             // [23:16]
-    logic [3:0]         reserved_15_12;
-    logic [TABLE_W-1:0] table_id;        // [11:8]
-    logic [3:0]         reserved_7_4;
-    logic [3:0]         opcode;          // [3:0]
+    logic [7:0]          reserved_31_24;
+    logic [TAG_W-1:0]    tag;             // [23:16]
+    logic [3:0]          reserved_15_12;
+    logic [TABLE_W-1:0]  table_id;        // [11:8]
+    logic [3:0]          reserved_7_4;
+    logic [OPCODE_W-1:0] opcode;          // [3:0]
   } chn_ctrl_reg_t;
 
 endpackage

@@ -116,7 +116,15 @@ module chn_acl_top
   logic           [       2*NUM_EXC-1:0]                               csr_res_exc_action;
   logic           [      NUM_TABLES-1:0][        OCC_W-1:0]            eng_csr_occupancy;
 
-  assign init_done = &tbl_init_done;
+  // The AND of the table flags spans the table area and gates the header
+  // accept, so it is registered once here for every unit that reads it.
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      init_done <= 1'b0;
+    end else if (!init_done) begin
+      init_done <= &tbl_init_done;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // ADMISSION

@@ -120,7 +120,7 @@ module chn_csr
   chn_desc_t                           cmd_desc_q;
   logic            [       PRIO_W-1:0] cmd_prio_q;
   logic            [       RULE_W-1:0] cmd_rule_q;
-  logic            [              3:0] cmd_opcode_q;
+  logic            [     OPCODE_W-1:0] cmd_opcode_q;
   logic            [      TABLE_W-1:0] cmd_table_q;
   logic            [        TAG_W-1:0] cmd_tag_q;
   logic            [   CSR_DATA_W-1:0] desc_hi_word;
@@ -217,6 +217,7 @@ module chn_csr
       read_addr_full_q  <= 1'b0;
       read_word_valid_q <= 1'b0;
       read_data_valid_q <= 1'b0;
+      stats_read_q      <= 1'b0;
     end else begin
       if (read_en) begin
         read_addr_full_q <= 1'b0;
@@ -224,6 +225,9 @@ module chn_csr
         read_addr_full_q <= 1'b1;
       end
       read_word_valid_q <= read_en;
+      if (read_en) begin
+        stats_read_q <= read_addr_q[CSR_ADDR_W-1:STATS_LSB] == REG_COUNT_HI[CSR_ADDR_W-1:STATS_LSB];
+      end
       if (read_word_valid_q) begin
         read_data_valid_q <= 1'b1;
       end else if (s_axil_rready) begin
@@ -237,8 +241,7 @@ module chn_csr
       read_addr_q <= s_axil_araddr & WORD_MASK;
     end
     if (read_en) begin
-      read_word_q  <= read_word;
-      stats_read_q <= read_addr_q[CSR_ADDR_W-1:STATS_LSB] == REG_COUNT_HI[CSR_ADDR_W-1:STATS_LSB];
+      read_word_q <= read_word;
     end
     if (read_word_valid_q) begin
       read_data_q <= stats_read_q ? stats_word : read_word_q;
@@ -286,7 +289,7 @@ module chn_csr
   assign cmd_key_words = KEY_PAD_W'(cmd_key_q);
   assign unused_key_pad = cmd_key_next[KEY_PAD_W-1:KEY_W];
 
-  // one merge serves every register, selected by the held write address
+  // byte merge of the action, descriptor, rule and control words
   always_comb begin
     case (write_addr_q)
       REG_EXC_ACTION: merged_word = merge_bytes(exc_action_word, write_data_q, write_strobe_q);

@@ -40,8 +40,8 @@ module chn_ext_walk_step
   end
 
   // Word mux, AND-OR over the words the offset can name
-  // An offset outside the range belongs to a header that stops at the window
-  // check, so its word is never used.
+  // An offset outside the range belongs to a header that has already ended or
+  // fails the window or datagram check, so its word is unused.
   always_comb begin
     read_word = '0;
     for (int unsigned word = FIRST_WORD; word <= LAST_WORD; word++) begin
@@ -164,8 +164,8 @@ module chn_ext_walk_step
             advance_state.src_l4 = {check_word_q[0], check_word_q[1]};
             advance_state.dst_l4 = {check_word_q[2], check_word_q[3]};
           end else if (check_kind_q == HDR_ICMP) begin
-            advance_state.src_l4 = {8'd0, check_word_q[0]};
-            advance_state.dst_l4 = {8'd0, check_word_q[1]};
+            advance_state.src_l4 = L4_W'(check_word_q[0]);
+            advance_state.dst_l4 = L4_W'(check_word_q[1]);
           end
         end
       endcase

@@ -27,7 +27,7 @@ module chn_resolver
   // METADATA
   // ---------------------------------------------------------------------------
   chn_meta_t [LEVELS-1:0] meta_q;  // s22 .. s26
-  logic      [LEVELS-1:0] slot_busy;  // s21 .. s25
+  logic      [LEVELS-1:0] slot_header;  // s21 .. s25
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -40,10 +40,12 @@ module chn_resolver
     end
   end
 
-  assign slot_busy[0] = meta_s21.valid || meta_s21.probe;
+  // Probe slots leave the winner flops alone, because the result unit drops
+  // their winner.
+  assign slot_header[0] = meta_s21.valid;
 
-  for (genvar stage = 1; stage < LEVELS; stage++) begin : g_busy
-    assign slot_busy[stage] = meta_q[stage-1].valid || meta_q[stage-1].probe;
+  for (genvar stage = 1; stage < LEVELS; stage++) begin : g_header
+    assign slot_header[stage] = meta_q[stage-1].valid;
   end
 
   assign rsv_res_meta_s26 = meta_q[LEVELS-1];
@@ -106,7 +108,7 @@ module chn_resolver
     end
 
     always_ff @(posedge clk) begin
-      if (slot_busy[level]) begin
+      if (slot_header[level]) begin
         out_winner <= best_winner;
       end
     end

@@ -18,22 +18,23 @@ module chn_result
   // The output register is the last queue entry, so the FIFO holds one less.
   localparam int unsigned QUEUE_DEPTH = CREDIT_LIMIT - 1;
   localparam int unsigned QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned ACTION_INDEX_W = $clog2(ACTION_W * NUM_EXC);
 
   // ---------------------------------------------------------------------------
   // EXCEPTION OVERRIDE AND FORMAT
   // ---------------------------------------------------------------------------
-  logic        [3:0] action_index_s26;
-  chn_action_e       action_s26;
-  chn_result_t       result_s26;
-  chn_result_t       result_s27;
-  logic              result_valid_s27;
+  logic        [ACTION_INDEX_W-1:0] action_index_s26;
+  chn_action_e                      action_s26;
+  chn_result_t                      result_s26;
+  chn_result_t                      result_s27;
+  logic                             result_valid_s27;
 
-  assign action_index_s26 = {rsv_res_meta_s26.exc_class, 1'b0};
+  assign action_index_s26 = ACTION_INDEX_W'(ACTION_W * rsv_res_meta_s26.exc_class);
 
   always_comb begin
     action_s26 = ACT_CLASSIFY;
     if (rsv_res_meta_s26.exc_class != EXC_NONE) begin
-      action_s26 = chn_action_e'(csr_res_exc_action[action_index_s26+:2]);
+      action_s26 = chn_action_e'(csr_res_exc_action[action_index_s26+:ACTION_W]);
     end
 
     result_s26 = '0;

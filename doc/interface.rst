@@ -72,7 +72,8 @@ on ``s_hdr_tvalid`` in the same cycle. It is low:
 - for one cycle at a 256-cycle boundary of a free-running counter when the
   update engine has a table read waiting for a free pipeline slot.
 
-CREDIT_LIMIT is 29. The result channel follows AXI4-Stream rules:
+CREDIT_LIMIT is 29. A result taken in one cycle frees its credit from the
+next cycle on. The result channel follows AXI4-Stream rules:
 ``m_res_tvalid`` stays high and ``m_res_tdata`` stays stable until
 ``m_res_tready``. ``m_res_tvalid`` is low in reset.
 
@@ -345,18 +346,28 @@ match fields zero.
 Registers
 ---------
 
-Addresses are byte addresses of 32-bit registers. Reads of unmapped
-addresses return zero and writes to them or to read-only registers are
-ignored, both with an OKAY response. Write strobes are honoured byte by byte
-on the read-write registers. A write to CMD_PUSH pushes whatever its strobes,
+Addresses are byte addresses of 32-bit registers, and the two low address
+bits are ignored. Reads of unmapped addresses and of CMD_PUSH return zero,
+and writes to unmapped addresses or to read-only registers are ignored, both
+with an OKAY response. Write strobes are honoured byte by byte on the
+read-write registers and on IRQ_PENDING, so a write with no strobe set
+changes none of them. A write to CMD_PUSH pushes whatever its strobes,
 even with none set. Bits that a register's row does not name read
 zero. The only SLVERR response is the one for a push to a full command FIFO.
 
-The slave serves one read and one write at a time. ``s_axil_rvalid`` rises
-three cycles after the read address handshake, and ``s_axil_bvalid`` rises
-two cycles after the later of the write address and write data handshakes.
+The slave serves one read and one write at a time. It takes the write
+address and the write data in either order, in one cycle or in different
+cycles. ``s_axil_rvalid`` rises three cycles after the read address
+handshake, and ``s_axil_bvalid`` rises two cycles after the later of the
+write address and write data handshakes.
 A read takes one cycle more than a register select alone would need, because
 the counter words are read in two halves on consecutive cycles.
+
+A write is performed in the cycle after the later of its two handshakes. A
+read whose address handshake comes after that handshake returns the written
+value, and a read whose handshake comes in the same cycle or earlier returns
+the value before the write. The same order holds for the side effects of a
+write, such as a pending bit cleared or a command pushed.
 
 ======  ===============  ======  ===========  ===================================================
 Offset  Name             Access  Reset        Content
@@ -449,9 +460,10 @@ first and COUNT_HI next. COUNT_HI is shared by all counters, so a read of
 another counter word in between replaces it, and software that reads counters
 from more than one thread must keep each pair of reads together. Reads of
 COUNT_HI, OCCUPANCY and every register outside the counter block leave
-COUNT_HI unchanged. A word of the counter block that holds no counter (0x20C
-to 0x21C, 0x284 to 0x2BC, and the counters of tables past NUM_TABLES) reads
-as a counter that stays zero, so its read sets COUNT_HI to zero.
+COUNT_HI unchanged. The counter block runs from 0x200 to 0x2FC. A word of
+it that holds no counter (0x20C to 0x21C, 0x284 to 0x2BC, and the counters
+of tables past NUM_TABLES) reads as a counter that stays zero, so its read
+sets COUNT_HI to zero.
 
 A counter read returns the number of events before the cycle of its read
 address handshake. A result taken in cycle a - 1 or earlier is included when
@@ -474,7 +486,11 @@ leaves its slot free at once.
 These words are levels, not counters, and a read of one does not touch
 COUNT_HI. They follow the rule writes by a few cycles. Once the status of a
 command has been popped, every later OCCUPANCY read includes the changes of
-that command.
+that command. A read while the command runs may or may not include them, and
+during a commit it may include some of the freed slots. A cuckoo move never
+changes the count, although the moved rule holds both its old and its new
+slot for a few cycles. An insert along a path adds one when the new rule is
+written.
 
 When requests meet
 ------------------
@@ -482,25 +498,42 @@ When requests meet
 - A push to CMD_PUSH when the command FIFO is full is answered SLVERR and
   changes nothing. The FIFO, its level and the staging registers keep their
   values and no status is pushed for it. Software reads the command FIFO
-  level before it pushes.
+  level before it pushes. The FIFO counts as full in the cycle in which the
+  push is performed even when the engine takes a command from it in that
+  cycle, so that push is refused too.
 - A push copies the staging registers as they are in the cycle of the write.
-  The staging registers keep their values and can be reused.
+  The staging registers keep their values and can be reused. Because writes
+  are served one at a time, a push holds every staging write answered before
+  it and none that comes after it.
 - STATUS_POP samples and pops the status FIFO in the cycle after the read
   address handshake. A read of an empty FIFO returns zero and changes
   nothing. A read in the cycle in which the engine pushes a status sees the
   FIFO as it was before the push, so when the FIFO was empty the read
   returns zero and the new status stays for the next read.
-- A pending bit set by the engine and cleared by software in the same cycle
-  stays set.
+- A pending bit set by a status push in the cycle in which a write of one to
+  it is performed stays set.
 - A counter event in the cycle of a counter read's address handshake is left
   out of that read and included in the next. COUNT_HI always holds the high
   bits of the value whose low bits the counter read returned, also when the
   counter wraps its low 32 bits before COUNT_HI is read.
-- A KICK_BOUND write takes effect at the next table insert.
-- An EXC_ACTION write applies to results formed after it. A header in flight
-  during the write may get the old or the new action.
+- A table insert uses the KICK_BOUND value it finds when the engine takes it
+  from the command FIFO. An insert taken after the write response uses the
+  new bound, also when it was queued before the write, an insert already
+  running keeps the old bound, and one taken during the write may use
+  either.
+- An EXC_ACTION write gives the old action to every header accepted more than
+  28 cycles before the first handshake of the write and the new action to
+  every header accepted after the write response. A header accepted in
+  between may get either value, but never a mix of the two.
 - A commit and headers in flight: each header sees the generation it was
-  tagged with, in full.
+  tagged with, in full. The flip comes after the push of the commit is
+  performed and before its status is pushed, so headers accepted up to the
+  push handshake are tagged with the old G and headers accepted after the
+  status has been read with the new one. STATE[1] shows the G with which a
+  header accepted in the cycle after the read address handshake is tagged.
+- A set tuple changes TABLE_DESC before its status is pushed, so a read
+  after the status has been popped returns the new descriptor. A read while
+  the command runs may return either.
 - A command pushed while the tables initialize after reset waits in the FIFO
   and starts when the initialization ends.
 
@@ -552,4 +585,5 @@ stays low until the initialization has ended, and ``m_res_tvalid``,
 ``rst_n`` passes a two-flop synchronizer and then the AXI4-Lite port enable
 register, so the AXI4-Lite ready outputs can stay low for three cycles after
 the release. The AXI4-Lite slave accepts accesses from then on, also
-during the table initialization.
+during the table initialization. An access that is open when reset is
+asserted is dropped without a response and leaves no trace after the reset.

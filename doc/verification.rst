@@ -122,7 +122,8 @@ commit_exact        Commits at random offsets in a stream of headers with few ga
                     follows the steps of the generation bit and accepts exactly one epoch
                     for each result. A step must come after the commit's CMD_PUSH
                     handshake and before its status is read, and every STATE read of G
-                    must agree with the epochs of the headers around it
+                    must agree with the epochs of the headers around it. At least 98% of
+                    the STATE reads must have a header on each side to be checked
 latency             Back-to-back headers with short and long sink stalls. The latency is
                     exactly 28 when the result queue is empty and at most 30 whenever
                     the sink was ready through the header's life
@@ -145,7 +146,9 @@ irq_status_level    Register reset values and byte strobes with every unnamed bi
                     level (a clear by software leaves it set while a status waits),
                     FULL and INVALID pending bits
 cmd_fifo_full       A push to a full command FIFO is answered SLVERR and changes nothing,
-                    neither the FIFO level nor the staging registers
+                    neither the FIFO level nor the staging registers. At 128 rows and
+                    more the first refused push and the level read after it must both
+                    come before the table initialization ends
 csr_readback        Staging registers and every TABLE_DESC register read back what was
                     written or set
 set_tuple_reuse     A table whose rule was inserted and deleted before any commit takes a
@@ -169,8 +172,9 @@ fill_target         Every table filled with random keys at KICK_BOUND 128 until 
 insert_rate_target  Tables at 85% load, headers always valid and the sink always ready,
                     one insert offered every 6,000 cycles with a delete for each and a
                     commit every ten, every result checked. It fails on a refused push,
-                    an insert not completed, a header rate below 595/600, or a backlog
-                    that grows from the first to the last quarter of the run
+                    an insert not completed as OK or SPILLED, a header rate below
+                    595/600, or a backlog that grows from the first to the last quarter
+                    of the run, and prints the OK, SPILLED and FULL counts
 elephant_kicks      At 4 tables and 32 rows, one header every cycle for a rule in one of
                     the two full buckets of a key K. K is inserted, which has to move a
                     rule of those buckets, and while its status shows that the rule moved
@@ -195,7 +199,8 @@ pcap_cases          Every packet of the captures four times, at the reset action
 counters            Every counter, COUNT_HI and occupancy word against a model fed from
                     the testbench's own expected results and statuses, with reads that
                     meet a result taken in their handshake cycle, SPILL_COUNT reads in
-                    the cycle of a spill and the cycle after it, and counts just below
+                    the cycle of a spill's push and the cycle after it, each followed by
+                    a STATE read, and counts just below
                     2^24, 2^32, 2^40 and 2^48 carried across by back-to-back results while
                     the counter word and COUNT_HI are read
 irq_pending         Every interrupt cause set, enabled, disabled and cleared, a clear in
@@ -234,8 +239,20 @@ key placed in one bucket, deleted and inserted again shows its other bucket.
 No simulation counts to 2^32, so counters deposits counts near the carries
 into the two halves of a counter register and into the CSR checker's model of
 that counter, with no event in flight. These are the only design registers a
-testbench writes. The spill counters are compared exactly against the SPILLED
-statuses seen at the engine's status handshake, before they are popped.
+testbench writes.
+
+A SPILLED status counts from the cycle of its push into the status FIFO, which
+no port shows, so a SPILL_COUNT read is checked against bounds taken from the
+ports. The read must count every SPILLED status of its table that a
+STATUS_POP or STATE read before it had found in the FIFO. It may also count
+the other table inserts of that table whose status is SPILLED or not yet read,
+except those whose CMD_PUSH handshake came after the read and those whose
+status a STATUS_POP or STATE read after it still found absent. A STATUS_POP
+read samples the FIFO in the cycle after its handshake. The interface
+specification does not give the cycle in which a STATE read samples the status
+FIFO level, so we take only that it lies between the bus read before it and the
+one after it. The engine's status handshake is watched only to steer the reads
+around a push and to count their cover points.
 
 Runs
 ----
@@ -631,7 +648,11 @@ top-level tests now draw both over their full 16 and 14 bits. Seven draws in
 eight come from the priorities 0, 0x7FFF, 0x8000 and 0xFFFF and from the
 indices 8,188 to 8,195, so that many results are still decided on the rule
 index, on the table number or against the overflow array, and the rest are
-uniform.
+uniform. The update tests draw their own priorities and indices uniformly over
+both fields, with one draw in sixteen at zero or at the top value. The hand
+checks of six_rule, mapped_v4 and ovf_not_duplicate name a miss as a miss, so
+a hit on rule index 0 cannot pass for one, and mapped_v4 has a rule with
+priority 0 and index 0.
 
 ``make gates-faults`` plants the two faults below, which only such rules
 reveal. They are deliberate test bugs, each written into its own copy of
@@ -756,6 +777,14 @@ the OpenROAD flow:
 Known gaps
 ----------
 
+- No port shows the cycle in which a SPILLED status is pushed, so a
+  SPILL_COUNT read between the last read that found the status absent and
+  the first that found it in the FIFO may count it or not. spill_race
+  alternates SPILL_COUNT and STATE reads, which leaves one read open around
+  each push, and the reads in the cycle of the push and the cycle after it
+  are among the open ones. A counter that counted a spill one cycle late
+  would pass. One that counted it only at its pop would fail on the read
+  after the STATE read that shows the status.
 - An extension chain that ends exactly at byte 128 cannot occur behind
   Ethernet framing, because every header starts at an offset of 2 modulo 4.
   The extractor testbench and the captures cover chains whose last needed

@@ -5,6 +5,7 @@ class chn_tb_cpu;
   semaphore bus;
 
   chn_tb_cmd outstanding[$];
+  chn_tb_cmd table_inserts[$];  // accepted since the last reset
   logic [7:0] next_tag = 8'd0;
   logic [CSR_DATA_W-1:0] stage_value[STAGE_WORDS];
   bit stage_known[STAGE_WORDS];
@@ -32,6 +33,7 @@ class chn_tb_cpu;
   function void drop_in_flight();
     bus = new(1);
     outstanding.delete();
+    table_inserts.delete();
     forget_staging();
     drive_idle();
   endfunction
@@ -99,8 +101,27 @@ class chn_tb_cpu;
     data = vif.s_axil_rdata;
     resp = vif.s_axil_rresp;
     vif.s_axil_rready <= 1'b0;
+    if (addr == REG_STATE && resp == RESP_OKAY) begin
+      note_status_level(32'(data[STATE_STATUS_LEVEL_LSB+:5]), vif.cycle);
+    end
     bus.put(1);
   endtask
+
+  // STATUS PUSH BOUNDS
+  // The status FIFO holds the statuses of the oldest commands outstanding. The interface
+  // specification does not give the cycle in which STATE samples the level, only that the data
+  // follow the address handshake, so the bounds stop at the reads before and after this one.
+  function void note_status_level(int unsigned level, longint unsigned data_cycle);
+    foreach (outstanding[index]) begin
+      if (index < level) begin
+        if (data_cycle + 1 < outstanding[index].present_from) begin
+          outstanding[index].present_from = data_cycle + 1;
+        end
+      end else if (read_address_cycle - 1 > outstanding[index].absent_through) begin
+        outstanding[index].absent_through = read_address_cycle - 1;
+      end
+    end
+  endfunction
 
   task automatic write_reg(input logic [CSR_ADDR_W-1:0] addr, input logic [CSR_DATA_W-1:0] data,
                            input logic [3:0] strb = 4'hF, input logic [1:0] expect_resp = RESP_OKAY);
@@ -199,6 +220,14 @@ class chn_tb_cpu;
       end
     end
     write(REG_CMD_PUSH, 32'h1, 4'hF, resp);
+    if (resp === RESP_OKAY) begin
+      if (write_handshake_cycle > cmd.absent_through) begin
+        cmd.absent_through = write_handshake_cycle;
+      end
+      if (cmd.opcode == OP_TABLE_INSERT) begin
+        table_inserts.push_back(cmd);
+      end
+    end
     if (resp !== expect_resp) begin
       chn_tb_report::error($sformatf("push of %s: response %0d, expected %0d", cmd.text(), resp,
                                      expect_resp));
@@ -220,7 +249,14 @@ class chn_tb_cpu;
     read_reg(REG_STATUS_POP, data);
     status = data;
     got = status.valid;
+
+    // The pop samples the FIFO in the cycle after its address handshake
     if (!status.valid) begin
+      foreach (outstanding[index]) begin
+        if (read_address_cycle + 1 > outstanding[index].absent_through) begin
+          outstanding[index].absent_through = read_address_cycle + 1;
+        end
+      end
       if (data != 0) begin
         chn_tb_report::error($sformatf("STATUS_POP %08h without the valid bit", data));
       end
@@ -233,6 +269,9 @@ class chn_tb_cpu;
       return;
     end
     cmd = outstanding.pop_front();
+    if (read_address_cycle + 1 < cmd.present_from) begin
+      cmd.present_from = read_address_cycle + 1;
+    end
     if (status.tag != cmd.tag) begin
       chn_tb_report::error($sformatf("status %08h has tag %0d, expected the status of %s", data,
                                      status.tag, cmd.text()));

@@ -14,6 +14,8 @@ class chn_tb_env;
   chn_tb_stimulus stimulus;
 
   int unsigned dropped = 0;  // headers accepted before a reset that never got a result
+  int unsigned earlier_codes[8] = '{default: 0};  // statuses by code before the last reset
+  int unsigned earlier_commits = 0;
   process sink_process;
 
   function new(virtual chn_tb_if vif, int unsigned num_tables, int unsigned rows_per_way,
@@ -92,6 +94,10 @@ class chn_tb_env;
     while (scoreboard.accepted_box.try_get(header)) begin
       dropped++;
     end
+    foreach (earlier_codes[code]) begin
+      earlier_codes[code] += model.code_count[code];
+    end
+    earlier_commits += epochs.done;
     model.reset();
     epochs.pushed = 0;
     epochs.done = 0;
@@ -177,14 +183,19 @@ class chn_tb_env;
     sink.long_stall_ppm = long_stall_ppm;
   endtask
 
+  // Totals over the run, across every reset
   function void summary();
+    int unsigned codes[8];
+    foreach (codes[code]) begin
+      codes[code] = earlier_codes[code] + model.code_count[code];
+    end
     $display("summary: headers %0d accepted, %0d results checked, %0d hits, %0d exceptions, max latency %0d",
              source.accepted, scoreboard.checked, scoreboard.hits, scoreboard.exceptions,
              scoreboard.max_latency);
     $display("summary: %0d commands, statuses OK %0d SPILLED %0d DUPLICATE %0d ABSENT %0d FULL %0d INVALID %0d, commits %0d",
-             cpu.pushed, model.code_count[ST_OK[2:0]], model.code_count[ST_SPILLED[2:0]],
-             model.code_count[ST_DUPLICATE[2:0]], model.code_count[ST_ABSENT[2:0]],
-             model.code_count[ST_FULL[2:0]], model.code_count[ST_INVALID[2:0]], epochs.done);
+             cpu.pushed, codes[ST_OK[2:0]], codes[ST_SPILLED[2:0]], codes[ST_DUPLICATE[2:0]],
+             codes[ST_ABSENT[2:0]], codes[ST_FULL[2:0]], codes[ST_INVALID[2:0]],
+             earlier_commits + epochs.done);
     if (scoreboard.hits != 0 && model.decided_count.sum() != 0) begin
       $display("summary: hits decided by priority %0d, rule index %0d, table number %0d, table over overflow %0d, overflow entry %0d, single match %0d",
                model.decided_count[1], model.decided_count[2], model.decided_count[3],

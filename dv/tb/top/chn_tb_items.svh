@@ -26,6 +26,9 @@ class chn_tb_report;
 endclass
 
 // HEADER
+localparam int HAND_NONE = -1;  // no rule worked out by hand
+localparam int HAND_MISS = -2;  // a miss worked out by hand
+
 class chn_tb_header;
   int unsigned serial;
   string kind;
@@ -38,7 +41,7 @@ class chn_tb_header;
   int unsigned epoch_low;
   int unsigned epoch_high;
   logic [CSR_DATA_W-1:0] exc_action;
-  int hand_rule = -1;  // rule index worked out by hand, 0 for a miss, -1 when not given
+  int hand_rule = HAND_NONE;  // rule index worked out by hand, or HAND_MISS
 
   function void parse();
     chn_ref_parse_pkg::ref_parse_t parsed;
@@ -78,6 +81,12 @@ class chn_tb_cmd;
   logic [7:0] tag;
   status_t status;
   bit done;
+
+  // The ports bound the cycle in which the status is pushed. A counter read with its address
+  // handshake at or before absent_through cannot count the status, and one at or after
+  // present_from must.
+  longint unsigned absent_through = 0;
+  longint unsigned present_from = '1;
 
   function new(logic [3:0] opcode = OP_COMMIT, int unsigned table_num = 0, key_t key = '0,
                desc_t desc = '0, int unsigned rule_priority = 0, int unsigned rule_index = 0);

@@ -151,7 +151,11 @@ class chn_tb_scoreboard;
       return;
     end
     last_epoch = matched;
-    if (header.hand_rule >= 0 && (seen.hit ? int'(seen.rule_index) : 0) != header.hand_rule) begin
+    if (header.hand_rule == HAND_MISS && seen.hit) begin
+      chn_tb_report::error(
+          $sformatf(
+          "header %0d (%s): miss by hand, seen %s", header.serial, header.kind, result_text(seen)));
+    end else if (header.hand_rule >= 0 && !(seen.hit && int'(seen.rule_index) == header.hand_rule)) begin
       chn_tb_report::error($sformatf(
                            "header %0d (%s): rule %0d by hand, seen %s",
                            header.serial,

@@ -109,6 +109,16 @@ class chn_tb_stimulus;
     return (1 << (RULE_INDEX_W - 1)) - 4 + $urandom_range(0, 7);
   endfunction
 
+  // Uniform over the field, with one draw in sixteen at zero or at the top value so that both
+  // ends occur in every test.
+  function int unsigned full_range(int unsigned width);
+    int unsigned top = (1 << width) - 1;
+    if ($urandom_range(0, 15) == 0) begin
+      return ($urandom_range(0, 1) == 1) ? top : 0;
+    end
+    return $urandom_range(0, top);
+  endfunction
+
   // Keeps the masked bits of a pool key and randomizes the rest, which the block must ignore.
   function key_t rule_key(key_t key, desc_t desc);
     logic [32*CMD_KEY_WORDS-1:0] noise;

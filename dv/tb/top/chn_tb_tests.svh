@@ -80,7 +80,7 @@ class chn_tb_test;
     return key;
   endfunction
 
-  function void send(chn_tb_header header, int hand_rule = -1);
+  function void send(chn_tb_header header, int hand_rule = HAND_NONE);
     header.hand_rule = hand_rule;
     env.source.send(header);
   endfunction
@@ -168,7 +168,7 @@ class chn_tb_test;
     if (src_top[2:1] == 2'b00 && dst_top[2] == 1'b0) return 4;
     if (src_top[2] == 1'b0 && dst_top[2] == 1'b1) return 5;
     if (dst_top[2] == 1'b1) return 6;
-    return 0;
+    return HAND_MISS;
   endfunction
 
   task automatic six_rule();
@@ -203,7 +203,7 @@ class chn_tb_test;
 
     // Nothing is committed yet
     repeat (8) begin
-      send(stimulus.random_valid(), 0);
+      send(stimulus.random_valid(), HAND_MISS);
     end
     env.drain();
     commit();
@@ -560,7 +560,7 @@ class chn_tb_test;
     push(OP_SET_TUPLE, 1, '0, make_desc(0, 0, 0, 0, 0, 2, 0));
     push(OP_SET_TUPLE, 2, '0, make_desc(8, 0));
     push(OP_TABLE_INSERT, 0, ipv4_key(32'h0A00_0000), '0, 100, 10);
-    push(OP_TABLE_INSERT, 1, ipv4_key(32'h0, FAMILY_NEITHER), '0, 50, 20);
+    push(OP_TABLE_INSERT, 1, ipv4_key(32'h0, FAMILY_NEITHER), '0, 0, 0);
     cmd = command(OP_TABLE_INSERT, 2, ipv4_key(32'h0A00_0000, FAMILY_NEITHER), '0, 30, 30);
     cpu.push(cmd);
     cpu.sync();
@@ -573,11 +573,11 @@ class chn_tb_test;
                            "mapped");
     require(header.exc_class == 0 && header.key[FAMILY_LSB+:FAMILY_W] == FAMILY_IPV6,
             "mapped_v4: mapped header is not a well-formed IPv6 header");
-    send(header, 0);
+    send(header, HAND_MISS);
     header = stimulus.ipv4(32'h0A01_0203, $urandom);
     send(header, 10);
     header = stimulus.ipv4(32'h0B01_0203, $urandom);
-    send(header, 0);
+    send(header, HAND_MISS);
     header = stimulus.ipv6({8'h0A, 120'h1}, {$urandom, $urandom, $urandom, $urandom});
     send(header, 30);
 
@@ -585,9 +585,9 @@ class chn_tb_test;
     header = stimulus.non_ip(16'h88B5);
     require(header.exc_class == 3'd7 && header.key[FAMILY_LSB+:FAMILY_W] == FAMILY_NEITHER,
             "mapped_v4: frame is not class not IP with family neither");
-    send(header, 20);
+    send(header, 0);
     header = stimulus.non_ip(16'h0806);
-    send(header, 20);
+    send(header, 0);
     env.quiesce();
   endtask
 
@@ -616,7 +616,7 @@ class chn_tb_test;
 
     send(stimulus.ipv4(32'h0A01_0203, $urandom), 2);
     send(stimulus.ipv4(32'h0A09_0909, $urandom), 1);
-    send(stimulus.ipv4(32'h0B01_0203, $urandom), 0);
+    send(stimulus.ipv4(32'h0B01_0203, $urandom), HAND_MISS);
     send(stimulus.ipv6({8'h0A, 120'h5}, 128'h1), 1);
     env.drain();
 
@@ -629,7 +629,7 @@ class chn_tb_test;
             overflow_insert.status.row, "ovf_not_duplicate: delete location is not the overflow entry");
     commit();
     send(stimulus.ipv4(32'h0A01_0203, $urandom), 2);
-    send(stimulus.ipv4(32'h0A09_0909, $urandom), 0);
+    send(stimulus.ipv4(32'h0A09_0909, $urandom), HAND_MISS);
     env.quiesce();
   endtask
 
@@ -774,8 +774,13 @@ class chn_tb_test;
                           state[STATE_CMD_LEVEL_LSB+:4]));
         cpu.stage_and_push(command(OP_SET_TUPLE, 9, '0, make_desc(9, 0)), RESP_SLVERR);
         cpu.read_reg(REG_STATE, state);
-        require(32'(state[STATE_CMD_LEVEL_LSB+:4]) == CMD_FIFO_DEPTH || state[STATE_INIT_DONE],
-                "cmd_fifo_full: level changed by the refused push");
+        if (state[STATE_INIT_DONE]) begin
+          chn_tb_report::error("cmd_fifo_full: initialization ended before the level after the refused push was read");
+        end else begin
+          require(32'(state[STATE_CMD_LEVEL_LSB+:4]) == CMD_FIFO_DEPTH,
+                  $sformatf("cmd_fifo_full: command level %0d after the refused push, expected 8",
+                            state[STATE_CMD_LEVEL_LSB+:4]));
+        end
         expect_staging("after the refused push");
       end
     end else begin

@@ -193,7 +193,7 @@ class chn_tb_elephant_test extends chn_tb_update_test;
           flow_of[elephant_table][value],
           1'b0,
           -1,
-          32'(model.committed[$].rules[position].rule_index) % 16000 + 1
+          (32'(model.committed[$].rules[position].rule_index) + 1) % (1 << RULE_INDEX_W)
       );
       issue(cmd);
       round_cmds.push_back(cmd);
@@ -366,7 +366,7 @@ class chn_tb_elephant_test extends chn_tb_update_test;
             flow_of[elephant_table][victim],
             1'b0,
             -1,
-            32'(model.pending.rules[position].rule_index) % 16000 + 1
+            (32'(model.pending.rules[position].rule_index) + 1) % (1 << RULE_INDEX_W)
             ));
       inserts++;
       reinserts++;
@@ -433,7 +433,8 @@ class chn_tb_elephant_test extends chn_tb_update_test;
       foreach (residents[index]) begin
         if (position < 0) begin
           position = model.pending.find_table(elephant_table, residents[index]);
-          if (32'(model.pending.rules[position].rule_priority) <= BACKUP_PRIORITY) begin
+          if (32'(model.pending.rules[position].rule_priority) <= BACKUP_PRIORITY ||
+              32'(model.pending.rules[position].rule_index) == BACKUP_INDEX) begin
             position = -1;
           end else begin
             elephant_bucket = pair[bucket];

@@ -171,6 +171,7 @@ endclass
 class chn_tb_gaps_test extends chn_tb_toggle_test;
   localparam int unsigned MOST_AHEAD = CREDIT_LIMIT - 1;
   localparam int unsigned BURST = 40;
+  localparam int unsigned STATE_CHECKED_PERCENT = 98;  // STATE reads of commit_exact with headers around them
 
   chn_tb_gap_scoreboard gap;
   int unsigned since_commit = 0;  // commands pushed since the last commit
@@ -337,10 +338,12 @@ class chn_tb_gaps_test extends chn_tb_toggle_test;
 
   // A STATE read samples G in some cycle from its address handshake to its data, so G must be
   // the parity of an epoch from the last header before that span to the first header after it.
-  function void check_state_reads(ref int unsigned pinned);
+  // A read with no header on one side cannot be checked.
+  function void check_state_reads(ref int unsigned checked, ref int unsigned pinned);
     int low;
     int high;
     bit found;
+    checked = 0;
     pinned = 0;
     foreach (state_reads[index]) begin
       low = epoch_before(state_reads[index].address_cycle);
@@ -348,6 +351,7 @@ class chn_tb_gaps_test extends chn_tb_toggle_test;
       if (low < 0 || high < 0) begin
         continue;
       end
+      checked++;
       found = 1'b0;
       for (int epoch = low; epoch <= high; epoch++) begin
         found |= (epoch[0] == state_reads[index].generation);
@@ -368,6 +372,7 @@ class chn_tb_gaps_test extends chn_tb_toggle_test;
     int unsigned rounds = 60;
     int unsigned back_to_back = 0;
     int unsigned behind = 0;
+    int unsigned checked_reads;
     int unsigned pinned_reads;
     int unsigned flip_delay_min = '1;
     int unsigned flip_delay_max = 0;
@@ -455,7 +460,10 @@ class chn_tb_gaps_test extends chn_tb_toggle_test;
     require(gap.exact_epoch == env.epochs.done,
             $sformatf("commit_exact: the results step through %0d epochs for %0d commits",
                       gap.exact_epoch, env.epochs.done));
-    check_state_reads(pinned_reads);
+    check_state_reads(checked_reads, pinned_reads);
+    require(checked_reads * 100 >= state_reads.size() * STATE_CHECKED_PERCENT && checked_reads != 0,
+            $sformatf("commit_exact: %0d of %0d STATE reads had headers on both sides, fewer than %0d%%",
+                      checked_reads, state_reads.size(), STATE_CHECKED_PERCENT));
     first = 0;
     foreach (gap.epoch_log[index]) begin
       if (index != 0 && gap.epoch_log[index] != gap.epoch_log[index-1]) begin
@@ -475,8 +483,8 @@ class chn_tb_gaps_test extends chn_tb_toggle_test;
              gap.differs_previous, gap.differs_same_parity);
     $display("commit_exact: %0d flips seen in the results, first new-generation header %0d to %0d cycles after the CMD_PUSH handshake (figure)",
              first, flip_delay_min, flip_delay_max);
-    $display("commit_exact: %0d STATE reads, %0d of them with no flip in their span", state_reads.size(),
-             pinned_reads);
+    $display("commit_exact: %0d STATE reads, %0d of them checked against the headers around them, %0d with no flip in their span",
+             state_reads.size(), checked_reads, pinned_reads);
   endtask
 
   // ---------------------------------------------------------------------------

@@ -76,16 +76,15 @@ class chn_tb_regs_test extends chn_tb_exc_test;
   int unsigned counter_reads = 0;
   int unsigned edge_reads = 0;  // a result taken in the cycle of the read handshake
   int unsigned spill_reads = 0;
-  int unsigned spill_edge_reads = 0;  // a SPILLED status pushed in the cycle of the read handshake
+  int unsigned spill_open_reads = 0;  // the ports left a SPILLED status open between counted and not
   int unsigned count_hi_reads = 0;
   int unsigned torn_pairs = 0;  // COUNT_HI read after bits [47:32] had moved on
   int unsigned occupancy_reads = 0;
 
-  // STATUS PUSHES
-  // Cycles of the SPILLED statuses pushed into the status FIFO, by table, seen at the engine's
-  // status handshake, and every status pushed. A reset clears them with the counters.
+  // SPILL PUSHES
+  // Cycles of the SPILLED statuses at the engine's status handshake, by table. They only steer
+  // and count the cover points of reads around a push, and no expected value uses them.
   longint unsigned spill_push_cycle[MAX_TABLES][$];
-  int unsigned status_pushes = 0;
 
   // Deposited counters: the count a word reads is its event count plus this, modulo 2^48.
   longint unsigned count_offset[int unsigned];
@@ -189,7 +188,6 @@ class chn_tb_regs_test extends chn_tb_exc_test;
       if (chn_tb_top.u_dut.eng_csr_sts_valid === 1'b1 &&
           chn_tb_top.u_dut.csr_eng_sts_ready === 1'b1) begin
         status = 32'(chn_tb_top.u_dut.eng_csr_sts);
-        status_pushes++;
         if (status.code == ST_SPILLED) begin
           foreach (spill_push_cycle[table_num]) begin
             if (table_num != status.table_num && spill_push_cycle[table_num].size() != 0) begin
@@ -295,21 +293,48 @@ class chn_tb_regs_test extends chn_tb_exc_test;
   endtask
 
   // EXPECTED COUNTS
-  function int unsigned spills_before(int unsigned table_num, longint unsigned cycle);
-    int unsigned total = 0;
-    foreach (spill_push_cycle[table_num][index]) begin
-      if (spill_push_cycle[table_num][index] < cycle) begin
-        total++;
+  // SPILLED statuses of a table that a read with its address handshake in the given cycle must
+  // count (low) and may count (high). Each status counts from the cycle of its push, which the
+  // ports bound only between the reads that found it absent and present. A table insert whose
+  // status is not yet read may be SPILLED.
+  function void spill_bounds(int unsigned table_num, longint unsigned cycle,
+                             output int unsigned low, output int unsigned high);
+    chn_tb_cmd cmd;
+    low  = 0;
+    high = 0;
+    if (table_num >= env.num_tables) begin
+      return;
+    end
+    foreach (cpu.table_inserts[index]) begin
+      cmd = cpu.table_inserts[index];
+      if (32'(cmd.table_num) != table_num || (cmd.done && cmd.status.code != ST_SPILLED)) begin
+        continue;
+      end
+      if (cmd.done && cycle >= cmd.present_from) begin
+        low++;
+        high++;
+      end else if (cycle > cmd.absent_through) begin
+        high++;
       end
     end
-    return total;
   endfunction
 
-  // Events before the cycle of a read handshake, from the expected results and the status pushes
+  // Events before the cycle of a read handshake. A spill counter is known exactly only with no
+  // table insert open around that cycle.
   function longint unsigned event_count(int unsigned word, longint unsigned cycle);
+    int unsigned low;
+    int unsigned high;
     if (word >= COUNT_WORD_SPILL) begin
-      return (word - COUNT_WORD_SPILL < env.num_tables) ?
-          longint'(spills_before(word - COUNT_WORD_SPILL, cycle)) : 0;
+      spill_bounds(word - COUNT_WORD_SPILL, cycle, low, high);
+      if (low != high) begin
+        chn_tb_report::error($sformatf(
+                             "%s: spill counter word %0d needed with %0d SPILLED statuses open",
+                             env.test_name,
+                             word,
+                             high - low
+                             ));
+      end
+      return longint'(low);
     end
     return model.counter(word, cycle);
   endfunction
@@ -322,34 +347,45 @@ class chn_tb_regs_test extends chn_tb_exc_test;
     return total & COUNT_MASK;
   endfunction
 
-  function bit spill_pushed_in(int unsigned table_num, longint unsigned cycle);
-    foreach (spill_push_cycle[table_num][index]) begin
-      if (spill_push_cycle[table_num][index] == cycle) begin
-        return 1'b1;
-      end
+  // A spill counter read, with COUNT_HI when it was read, less the deposited offset must lie in
+  // the bounds.
+  function void compare_spill(counter_read_t read, string when);
+    int unsigned low;
+    int unsigned high;
+    longint unsigned count_mask = read.high_read ? COUNT_MASK : 64'hFFFF_FFFF;
+    longint unsigned seen = read.high_read ? 64'({read.high[15:0], read.low}) : 64'(read.low);
+    string part = "";
+    spill_bounds(read.word - COUNT_WORD_SPILL, read.cycle, low, high);
+    if (count_offset.exists(read.word)) begin
+      seen -= count_offset[read.word];
     end
-    return 1'b0;
+    seen &= count_mask;
+    if (!read.high_read) begin
+      part = " in its low word";
+    end
+    if (seen < longint'(low) || seen > longint'(high)) begin
+      chn_tb_report::error($sformatf(
+                           "%s: spill counter word %03h read in cycle %0d %s counts %0d SPILLED statuses%s, expected %0d to %0d",
+                           env.test_name,
+                           REG_COUNT_HI + 12'(4 * read.word),
+                           read.cycle,
+                           when,
+                           seen,
+                           part,
+                           low,
+                           high
+                           ));
+    end
+    if (read.high_read) begin
+      count_hi_reads++;
+    end
+    if (high != low) begin
+      spill_open_reads++;
+    end
+    spill_reads++;
   endfunction
 
-  // With no command outstanding every pushed SPILLED status has been popped and checked.
-  function void check_spill_pushes(string when);
-    for (int unsigned table_num = 0; table_num < env.num_tables; table_num++) begin
-      if (spill_push_cycle[table_num].size() != model.table_spills[table_num]) begin
-        chn_tb_report::error($sformatf(
-                             "%s: %0d SPILLED statuses of table %0d pushed, %0d popped %s",
-                             env.test_name,
-                             spill_push_cycle[table_num].size(),
-                             table_num,
-                             model.table_spills[table_num],
-                             when
-                             ));
-      end
-    end
-  endfunction
-
-  // Every word is exact: a spill counter counts the SPILLED statuses pushed before the read
-  // handshake, popped or not.
-  task automatic compare_counters(counter_read_t reads[$], bit exact, string when);
+  task automatic compare_counters(counter_read_t reads[$], string when);
     longint unsigned last = 0;
     longint unsigned want;
     longint unsigned later;
@@ -365,10 +401,12 @@ class chn_tb_regs_test extends chn_tb_exc_test;
            !(model.taken_cycle.size() != 0 && model.taken_cycle[$] >= last)) begin
       @(posedge env.vif.clk);
     end
-    if (exact && cpu.outstanding.size() == 0) begin
-      check_spill_pushes(when);
-    end
     foreach (reads[index]) begin
+      counter_reads++;
+      if (reads[index].word >= COUNT_WORD_SPILL) begin
+        compare_spill(reads[index], when);
+        continue;
+      end
       want = expected_count(reads[index].word, reads[index].cycle);
       if (reads[index].low !== want[CSR_DATA_W-1:0]) begin
         chn_tb_report::error($sformatf(
@@ -401,25 +439,16 @@ class chn_tb_regs_test extends chn_tb_exc_test;
           torn_pairs++;
         end
       end
-      if (reads[index].word >= COUNT_WORD_SPILL) begin
-        spill_reads++;
-        if (reads[index].word - COUNT_WORD_SPILL < env.num_tables && spill_pushed_in(
-                reads[index].word - COUNT_WORD_SPILL, reads[index].cycle
-            )) begin
-          spill_edge_reads++;
-        end
-      end
       if (reads[index].word == COUNT_WORD_PKT && taken_in(reads[index].cycle)) begin
         edge_reads++;
       end
-      counter_reads++;
     end
   endtask
 
-  task automatic check_counters(int unsigned words[$], bit exact, string when);
+  task automatic check_counters(int unsigned words[$], string when);
     counter_read_t reads[$];
     read_counters(words, reads);
-    compare_counters(reads, exact, when);
+    compare_counters(reads, when);
   endtask
 
   // Counter sums, read with no traffic
@@ -490,8 +519,8 @@ class chn_tb_regs_test extends chn_tb_exc_test;
 
   function void counter_figures(string name);
     $display(
-        "%s: %0d counter reads compared (%0d with a result taken in the handshake cycle, %0d spill reads, %0d of them with a spill pushed in the handshake cycle), %0d COUNT_HI reads (%0d after bits 47..32 had moved on), %0d occupancy checks",
-        name, counter_reads, edge_reads, spill_reads, spill_edge_reads, count_hi_reads, torn_pairs,
+        "%s: %0d counter reads compared (%0d with a result taken in the handshake cycle, %0d spill reads, %0d of them with a SPILLED status that the ports left open), %0d COUNT_HI reads (%0d after bits 47..32 had moved on), %0d occupancy checks",
+        name, counter_reads, edge_reads, spill_reads, spill_open_reads, count_hi_reads, torn_pairs,
         occupancy_reads);
   endfunction
 
@@ -770,7 +799,7 @@ class chn_tb_regs_test extends chn_tb_exc_test;
           reads.push_back(entry);
         end
         drain_all();
-        compare_counters(reads, 1'b1, $sformatf("across 2^%0d", widths[width_index]));
+        compare_counters(reads, $sformatf("across 2^%0d", widths[width_index]));
 
         // Reads around the result that reached the boundary
         crossing = model.taken_cycle[base+lead-1];
@@ -801,23 +830,36 @@ class chn_tb_regs_test extends chn_tb_exc_test;
     end
   endtask
 
+  task automatic read_spill_word(int unsigned word, ref counter_read_t reads[$]);
+    counter_read_t entry;
+    entry.word = word;
+    cpu.read_reg(REG_COUNT_HI + 12'(4 * word), entry.low);
+    entry.cycle = cpu.read_address_cycle;
+    entry.high_read = $urandom_range(0, 3) == 0;
+    if (entry.high_read) begin
+      cpu.read_reg(REG_COUNT_HI, entry.high);
+      entry.high_cycle = cpu.read_address_cycle;
+    end
+    reads.push_back(entry);
+  endtask
+
   // SPILL COUNT READS AROUND A SPILL
   // A key whose buckets are full spills at every insert while KICK_BOUND is 0, and its delete
   // frees the overflow entry again. SPILL_COUNT is read over and over while each insert runs,
-  // until reads have had their handshake in the cycle of the push (left out) and in the cycle
-  // after it.
+  // until reads have had their handshake in the cycle of the push and in the cycle after it.
+  // Both are checked against the port bounds, which leave one read around each push open.
   task automatic spill_race(int unsigned table_num);
     int unsigned word = COUNT_WORD_SPILL + table_num;
     int unsigned same = 0;
     int unsigned next = 0;
     int unsigned attempts = 0;
-    int unsigned pushes_before;
     longint unsigned push_cycle;
+    logic [3:0] cmd_level;
+    logic [4:0] status_level;
     key_t value;
     bit found = 1'b0;
     chn_tb_cmd cmd;
     counter_read_t reads[$];
-    counter_read_t entry;
     model_rule_t rule;
 
     // The spills need one free overflow entry. At 16 entries the rounds before can leave the
@@ -859,28 +901,24 @@ class chn_tb_regs_test extends chn_tb_exc_test;
       cpu.sync();
       expect_code(cmd, ST_OK);
       reads.delete();
-      pushes_before = status_pushes;
       cmd = command(OP_TABLE_INSERT, table_num, value, '0, 5, 5);
       cpu.push(cmd);
       env.wait_cycles($urandom_range(0, 7));
+
+      // SPILL_COUNT and STATE in turn until STATE shows the status, then once before its pop
+      // and once after it
       do begin
-        entry.word = word;
-        cpu.read_reg(REG_COUNT_HI + 12'(4 * word), entry.low);
-        entry.cycle = cpu.read_address_cycle;
-        entry.high_read = $urandom_range(0, 3) == 0;
-        if (entry.high_read) begin
-          cpu.read_reg(REG_COUNT_HI, entry.high);
-          entry.high_cycle = cpu.read_address_cycle;
-        end
-        reads.push_back(entry);
-      end while (status_pushes == pushes_before ||
-                 reads[$].cycle <= spill_push_cycle[table_num][$]);
+        read_spill_word(word, reads);
+        cpu.read_state(cmd_level, status_level);
+      end while (status_level == 0);
+      read_spill_word(word, reads);
       cpu.sync();
+      read_spill_word(word, reads);
       expect_code(cmd, ST_SPILLED);
       if (cmd.status.code != ST_SPILLED) begin
         break;
       end
-      compare_counters(reads, 1'b1, "around a spill");
+      compare_counters(reads, "around a spill");
       push_cycle = spill_push_cycle[table_num][$];
       foreach (reads[index]) begin
         if (reads[index].cycle == push_cycle) begin
@@ -915,7 +953,7 @@ class chn_tb_regs_test extends chn_tb_exc_test;
     env.sink.long_stall_ppm = 40;
     cpu.wait_init();
     all_words(words);
-    check_counters(words, 1'b1, "after initialization");
+    check_counters(words, "after initialization");
     check_occupancy("after initialization");
 
     // Rules, and spills in two tables
@@ -940,7 +978,7 @@ class chn_tb_regs_test extends chn_tb_exc_test;
     commit();
     check_occupancy("before traffic");
     all_words(words);
-    check_counters(words, 1'b1, "before traffic");
+    check_counters(words, "before traffic");
 
     // Traffic with gaps and stalls, and updates under it
     for (rounds = 0; rounds < 20; rounds++) begin
@@ -948,7 +986,7 @@ class chn_tb_regs_test extends chn_tb_exc_test;
       env.wait_cycles($urandom_range(50, 300));
       counter_round_commands(spill_tables);
       some_words(12, words);
-      check_counters(words, 1'b0, "under traffic");
+      check_counters(words, "under traffic");
       cpu.sync();
       check_occupancy("after a round of commands");
       if (rounds % 3 == 2) begin
@@ -959,7 +997,7 @@ class chn_tb_regs_test extends chn_tb_exc_test;
     end
     drain_all();
     all_words(words);
-    check_counters(words, 1'b1, "after the first traffic phase");
+    check_counters(words, "after the first traffic phase");
     check_counter_sums("after the first traffic phase");
 
     // Back-to-back headers with the sink always ready, so that reads meet results in their cycle
@@ -973,11 +1011,11 @@ class chn_tb_regs_test extends chn_tb_exc_test;
     env.wait_cycles(100);
     while (!env.source.idle()) begin
       words = {COUNT_WORD_PKT, COUNT_WORD_EXC, COUNT_WORD_MISS};
-      check_counters(words, 1'b1, "under back-to-back traffic");
+      check_counters(words, "under back-to-back traffic");
     end
     quiesce_all();
     all_words(words);
-    check_counters(words, 1'b1, "at the end");
+    check_counters(words, "at the end");
     check_counter_sums("at the end");
     check_occupancy("at the end");
 
@@ -987,7 +1025,7 @@ class chn_tb_regs_test extends chn_tb_exc_test;
     high_counts(spill_tables);
     settle_counters();
     all_words(words);
-    check_counters(words, 1'b1, "after the high counts");
+    check_counters(words, "after the high counts");
 
     require(edge_reads != 0, "counters: no counter read met a result taken in its handshake cycle");
     require(model.table_spills[spill_tables[0]] != 0 && model.table_spills[spill_tables[1]] != 0,
@@ -1578,7 +1616,7 @@ class chn_tb_regs_test extends chn_tb_exc_test;
     require(env.vif.irq === 1'b0, $sformatf("%s: irq high after reset with no status", env.test_name
             ));
     all_words(words);
-    check_counters(words, 1'b1, {"after reset ", when});
+    check_counters(words, {"after reset ", when});
     check_occupancy({"after reset ", when});
     if (!pending_in_init) begin
       chn_tb_report::note($sformatf(
@@ -1841,7 +1879,7 @@ class chn_tb_regs_test extends chn_tb_exc_test;
     stop_traffic();
     quiesce_all();
     all_words(words);
-    check_counters(words, 1'b1, "after traffic that followed the reset");
+    check_counters(words, "after traffic that followed the reset");
     check_counter_sums("after traffic that followed the reset");
     check_occupancy("at the end");
     $display("reset_midtraffic: %0d headers dropped by the resets, %0d results checked",

@@ -40,7 +40,6 @@ class chn_tb_toggle_test extends chn_tb_regs_test;
   int unsigned map_reads = 0;
   int unsigned ignored_writes = 0;
   int unsigned fill_placed[MAX_TABLES];
-  int unsigned status_total[8];  // statuses by code over every reset
 
   function new(chn_tb_env env);
     super.new(env);
@@ -89,10 +88,6 @@ class chn_tb_toggle_test extends chn_tb_regs_test;
     $display(
         "toggle_sweep: %0d results checked, %0d headers streamed under commands, %0d register reads compared, %0d writes to read-only or unmapped words",
         counted.checked, streamed_headers, map_reads, ignored_writes);
-    $display(
-        "toggle_sweep: statuses over every reset OK %0d SPILLED %0d DUPLICATE %0d ABSENT %0d FULL %0d INVALID %0d",
-        status_total[ST_OK[2:0]], status_total[ST_SPILLED[2:0]], status_total[ST_DUPLICATE[2:0]],
-        status_total[ST_ABSENT[2:0]], status_total[ST_FULL[2:0]], status_total[ST_INVALID[2:0]]);
     for (int unsigned table_num = 0; table_num < env.num_tables; table_num++) begin
       $display("toggle_sweep: table %0d filled to %0d of %0d slots", table_num,
                fill_placed[table_num], WAYS * SLOTS_PER_ROW * env.rows_per_way);
@@ -741,9 +736,6 @@ class chn_tb_toggle_test extends chn_tb_regs_test;
   // readback of every table sees each protocol bit rise and fall.
   task automatic restart();
     env.drain();
-    foreach (status_total[code]) begin
-      status_total[code] += model.code_count[code];
-    end
     env.assert_reset();
     counted.indexes.delete();
     env.wait_cycles(4);

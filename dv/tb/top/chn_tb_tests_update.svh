@@ -149,11 +149,11 @@ class chn_tb_update_test extends chn_tb_test;
         table_num,
         masked ? value : key,
         '0,
-        rule_priority < 0 ? $urandom_range(
-            1, 65535
+        rule_priority < 0 ? stimulus.full_range(
+            RULE_PRIORITY_W
         ) : rule_priority,
-        rule_index < 0 ? $urandom_range(
-            1, 16383) : rule_index
+        rule_index < 0 ? stimulus.full_range(
+            RULE_INDEX_W) : rule_index
     );
   endfunction
 
@@ -1484,8 +1484,9 @@ class chn_tb_update_test extends chn_tb_test;
     longint unsigned total_time = 0;
     longint unsigned longest = 0;
     longint unsigned latest_push = 0;
-    int unsigned ok_inserts = 0;
+    int unsigned answered = 0;
     int unsigned completed = 0;
+    int unsigned codes[8] = '{default: 0};
     void'($value$plusargs("OFFERS=%d", offers));
     if (offers < 4) begin
       offers = 4;
@@ -1595,21 +1596,25 @@ class chn_tb_update_test extends chn_tb_test;
 
     foreach (inserts[index]) begin
       cmd = offered[inserts[index]];
-      if (cmd.done) begin
-        completed++;
-        insert_time = offered_done[inserts[index]] - offered_push[inserts[index]];
-        total_time += insert_time;
-        if (insert_time > longest) begin
-          longest = insert_time;
-        end
+      if (!cmd.done) begin
+        continue;
       end
-      if (cmd.status.code == ST_OK) begin
-        ok_inserts++;
+      answered++;
+      codes[cmd.status.code[2:0]]++;
+      if (!(cmd.status.code inside {ST_OK, ST_SPILLED})) begin
+        continue;
+      end
+      completed++;
+      insert_time = offered_done[inserts[index]] - offered_push[inserts[index]];
+      total_time += insert_time;
+      if (insert_time > longest) begin
+        longest = insert_time;
       end
     end
     $display(
-        "insert_rate_target: %0d inserts offered, one per %0d cycles, to tables at %0d%% load, %0d pushed and %0d completed (%0d OK), with a delete each and a commit every %0d periods (figure)",
-        offers, period, load, inserts.size(), completed, ok_inserts, commit_every);
+        "insert_rate_target: %0d inserts offered, one per %0d cycles, to tables at %0d%% load, %0d pushed, %0d answered, %0d completed (OK %0d, SPILLED %0d), FULL %0d, with a delete each and a commit every %0d periods (figure)",
+        offers, period, load, inserts.size(), answered, completed, codes[ST_OK[2:0]],
+        codes[ST_SPILLED[2:0]], codes[ST_FULL[2:0]], commit_every);
     $display(
         "insert_rate_target: insert time from push to status read, mean %s cycles, longest %0d cycles; pushes at most %0d cycles into their period (figure)",
         fraction(total_time, completed == 0 ? 1 : completed, 1), longest, latest_push);
@@ -1633,7 +1638,12 @@ class chn_tb_update_test extends chn_tb_test;
         backlog_max[0], backlog_max[1], backlog_max[2], backlog_max[3], probes - probes_start);
 
     check(completed == inserts.size() && inserts.size() == offers, $sformatf(
-          "%0d of %0d offered inserts completed", completed, offers));
+          "%0d of %0d offered inserts completed (OK or SPILLED), %0d answered, %0d FULL",
+          completed,
+          offers,
+          answered,
+          codes[ST_FULL[2:0]]
+          ));
     check(headers * 600 >= (window_end - window_start) * 595, $sformatf(
           "%0d headers in %0d cycles is below 595/600", headers, window_end - window_start));
 

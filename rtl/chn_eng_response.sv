@@ -30,12 +30,16 @@ module chn_eng_response
 );
 
   // CAPTURE
-  // Live overflow bits are taken with the response; no write is made while a probe is out.
+  // Live overflow bits are taken with the response; no write is made while a probe is out. The
+  // overflow vectors are reduced to a flag and an index before the capture register, because
+  // the 64-entry reductions behind it set the engine's worst path in layout.
   chn_probe_rsp_t                        rsp_q;
   logic           [OVERFLOW_ENTRIES-1:0] ovf_shadow_match_s21;
   logic           [OVERFLOW_ENTRIES-1:0] ovf_free_s21;
-  logic           [OVERFLOW_ENTRIES-1:0] ovf_shadow_match_q;
-  logic           [OVERFLOW_ENTRIES-1:0] ovf_free_q;
+  logic                                  ovf_has_free_q;
+  logic                                  ovf_has_match_q;
+  logic           [     OVF_INDEX_W-1:0] ovf_free_index_q;
+  logic           [     OVF_INDEX_W-1:0] ovf_match_index_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < OVERFLOW_ENTRIES; entry++) begin
@@ -46,9 +50,11 @@ module chn_eng_response
 
   always_ff @(posedge clk) begin
     if (probe_rsp_valid_s21) begin
-      rsp_q <= tbl_eng_rsp_s21[table_id];
-      ovf_shadow_match_q <= ovf_shadow_match_s21;
-      ovf_free_q <= ovf_free_s21;
+      rsp_q             <= tbl_eng_rsp_s21[table_id];
+      ovf_has_free_q    <= |ovf_free_s21;
+      ovf_has_match_q   <= |ovf_shadow_match_s21;
+      ovf_free_index_q  <= OVF_INDEX_W'(first_set(FIND_W'(ovf_free_s21)));
+      ovf_match_index_q <= OVF_INDEX_W'(first_set(FIND_W'(ovf_shadow_match_s21)));
     end
   end
 
@@ -78,9 +84,9 @@ module chn_eng_response
           slot: match_index[1:0]
       };
   assign match_active = rsp_q.valid[match_index[2]][match_index[1:0]][gen];
-  assign ovf_has_free = |ovf_free_q;
-  assign ovf_has_match = |ovf_shadow_match_q;
-  assign ovf_free_index = OVF_INDEX_W'(first_set(FIND_W'(ovf_free_q)));
-  assign ovf_match_index = OVF_INDEX_W'(first_set(FIND_W'(ovf_shadow_match_q)));
+  assign ovf_has_free = ovf_has_free_q;
+  assign ovf_has_match = ovf_has_match_q;
+  assign ovf_free_index = ovf_free_index_q;
+  assign ovf_match_index = ovf_match_index_q;
 
 endmodule

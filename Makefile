@@ -41,7 +41,7 @@ TOP_TESTS ?= $(addprefix $(TOP_SIZE):,six_rule:1 six_rule:2 random_lookup:1 rand
 	irq_pending:1 irq_pending:2 reset_midtraffic:1 toggle_sweep:1) \
 	$(TOP_SIZE):full_tie_order:1 \
 	4_32_16:fill_target:1 4_32_16:insert_rate_target:1 4_32_16:elephant_kicks:1 \
-	4_32_16:elephant_kicks:2 4_32_16:irq_pending:1 4_32_16:update_corners:1 \
+	4_32_16:elephant_kicks:2 4_32_16:irq_pending:1 4_32_16:update_corners:1 4_32_16:register_meet:1 \
 	16_256_64:random_lookup:1 16_256_64:counters:1 16_256_64:reset_midtraffic:1 \
 	$(foreach size,$(RANGE_SIZES),$(addprefix $(size):,$(RANGE_TESTS)))
 # Outside CI (make test-long): the full-length runs that give the target figures, the further

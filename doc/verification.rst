@@ -225,6 +225,14 @@ toggle_sweep        For toggle coverage of the top's ports and interconnect: odd
                     read is checked against the reference model
 full_tie_order      A full tie goes to the lower table, and the overflow array loses it to
                     any table
+register_meet       Write address and data in either order or together, with bvalid two
+                    cycles after the later handshake. Reads from two cycles before to three
+                    after a write of a staging register, of a one to an IRQ_PENDING bit and
+                    of CMD_PUSH (the command FIFO level in STATE) return the old value up to
+                    the later write handshake. Writes with no strobe, unaligned addresses,
+                    an insert queued behind a held engine that takes the KICK_BOUND written
+                    while it waits (a key that needs one move spills at 0 and is placed at
+                    1), and a reset with each kind of access open
 ==================  =====================================================================
 
 The update tests build their rule placement knowledge only from status
@@ -261,7 +269,7 @@ Sizes are written as tables/rows per way/overflow entries, and a run uses
 seed 1 unless seeds are given. Besides the register header, parsing model and
 capture checks, ``make test`` runs the extractor testbench on seeds 1, 2 and
 3 (SEEDS), the update engine testbench at 4/32/16 and 16/128/64 (ENG_SIZES)
-on the same seeds, and the 49 top-level runs of TOP_TESTS, which reach both
+on the same seeds, and the 50 top-level runs of TOP_TESTS, which reach both
 ends of every parameter. ``make test-long`` runs the 25 top-level runs of
 TOP_LONG_TESTS. Every top-level run writes a log of its own, so ``make -j``
 runs them side by side. A test prints each figure it measures on a line that
@@ -277,8 +285,9 @@ Size       Target          Top-level tests
                            update_corners, protocol_cases, mutation_campaign, counters,
                            reset_midtraffic, toggle_sweep and full_tie_order
 4/32/16    make test       random_lookup, counters, reset_midtraffic, kick_invariants,
-                           fill_target, insert_rate_target, irq_pending and
-                           update_corners, and elephant_kicks on seeds 1 and 2
+                           fill_target, insert_rate_target, irq_pending,
+                           update_corners and register_meet, and elephant_kicks on
+                           seeds 1 and 2
 4/256/64   make test       random_lookup, counters, reset_midtraffic, kick_invariants
 16/256/64  make test       random_lookup, counters, reset_midtraffic
 16/128/64  make test-long  fill_target, insert_rate_target on seeds 1 and 2,

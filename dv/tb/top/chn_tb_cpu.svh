@@ -13,6 +13,10 @@ class chn_tb_cpu;
   int unsigned statuses = 0;
   longint unsigned write_handshake_cycle;  // later of the address and data handshakes
   longint unsigned read_address_cycle;
+  longint unsigned address_handshake_cycle;
+  longint unsigned data_handshake_cycle;
+  longint unsigned response_cycle;
+  longint unsigned read_data_cycle;
 
   function new(virtual chn_tb_if vif, chn_tb_ref_model model, chn_tb_epochs epochs);
     this.vif = vif;
@@ -122,6 +126,70 @@ class chn_tb_cpu;
       end
     end
   endfunction
+
+  // SPLIT ACCESSES
+  // The caller holds the bus lock. Each valid rises its own number of cycles after the call, so
+  // the two write channels and a read can meet in chosen cycles. A response before both write
+  // handshakes ends the write, and the caller sees the handshake it lacks still at zero.
+  task automatic write_split(input logic [CSR_ADDR_W-1:0] addr, input logic [CSR_DATA_W-1:0] data,
+                             input logic [3:0] strb, input int unsigned address_delay,
+                             input int unsigned data_delay, output logic [1:0] resp);
+    int unsigned waited = 0;
+    address_handshake_cycle = 0;
+    data_handshake_cycle = 0;
+    vif.s_axil_bready <= 1'b1;
+    forever begin
+      if (waited == address_delay) begin
+        vif.s_axil_awvalid <= 1'b1;
+        vif.s_axil_awaddr  <= addr;
+      end
+      if (waited == data_delay) begin
+        vif.s_axil_wvalid <= 1'b1;
+        vif.s_axil_wdata  <= data;
+        vif.s_axil_wstrb  <= strb;
+      end
+      @(posedge vif.clk);
+      waited++;
+      if (vif.s_axil_bvalid === 1'b1) begin
+        break;
+      end
+      if (address_handshake_cycle == 0 && waited > address_delay && vif.s_axil_awready === 1'b1)
+      begin
+        address_handshake_cycle = vif.cycle;
+        vif.s_axil_awvalid <= 1'b0;
+      end
+      if (data_handshake_cycle == 0 && waited > data_delay && vif.s_axil_wready === 1'b1) begin
+        data_handshake_cycle = vif.cycle;
+        vif.s_axil_wvalid <= 1'b0;
+      end
+    end
+    response_cycle = vif.cycle;
+    resp = vif.s_axil_bresp;
+    vif.s_axil_awvalid <= 1'b0;
+    vif.s_axil_wvalid <= 1'b0;
+    vif.s_axil_bready <= 1'b0;
+    chn_tb_report::progress();
+  endtask
+
+  task automatic read_split(input logic [CSR_ADDR_W-1:0] addr, input int unsigned delay,
+                            output logic [CSR_DATA_W-1:0] data, output logic [1:0] resp);
+    repeat (delay) @(posedge vif.clk);
+    vif.s_axil_arvalid <= 1'b1;
+    vif.s_axil_araddr <= addr;
+    vif.s_axil_rready <= 1'b1;
+    do begin
+      @(posedge vif.clk);
+    end while (vif.s_axil_arready !== 1'b1);
+    read_address_cycle = vif.cycle;
+    vif.s_axil_arvalid <= 1'b0;
+    do begin
+      @(posedge vif.clk);
+    end while (vif.s_axil_rvalid !== 1'b1);
+    read_data_cycle = vif.cycle;
+    data = vif.s_axil_rdata;
+    resp = vif.s_axil_rresp;
+    vif.s_axil_rready <= 1'b0;
+  endtask
 
   task automatic write_reg(input logic [CSR_ADDR_W-1:0] addr, input logic [CSR_DATA_W-1:0] data,
                            input logic [3:0] strb = 4'hF, input logic [1:0] expect_resp = RESP_OKAY);

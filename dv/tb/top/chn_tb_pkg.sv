@@ -19,13 +19,14 @@ package chn_tb_pkg;
   `include "chn_tb_tests_regs.svh"
   `include "chn_tb_tests_toggle.svh"
   `include "chn_tb_tests_gaps.svh"
+  `include "chn_tb_tests_meet.svh"
 `endif
 
   // TEST CLASS OF THE TOP
 `ifdef CHN_NETLIST
   typedef chn_tb_test chn_tb_top_test;
 `else
-  typedef chn_tb_gaps_test chn_tb_top_test;
+  typedef chn_tb_meet_test chn_tb_top_test;
 `endif
 
 endpackage

@@ -95,7 +95,7 @@ capture cross-check against tshark (`make test-pcap`), the extractor
 testbench (`dv/tb/ext`, seeds 1 to 3), the update engine testbench
 (`dv/tb/eng`, 18 tests at 4/32/16 and 16/128/64, seeds 1 to 3) and the
 top-level testbench (`dv/tb/top`). Sizes are given as tables/rows per
-way/overflow entries. `make test` has 49 top-level runs, at the default
+way/overflow entries. `make test` has 50 top-level runs, at the default
 size (16/128/64) and at 4/32/16, 4/256/64 and 16/256/64 across the parameter
 range. `make test-long` has 25 more, at the default size, at 16/256/64 and
 at three further sizes (16/32/64, 16/32/16 and 8/128/64). The test plan is in

@@ -379,6 +379,19 @@ now proved.
        ``update_corners``, ``kick_invariants``, ``protocol_cases``,
        ``commit_midflight``, ``toggle_sweep`` and ``full_tie_order``; the
        mutant rows of both units in ``make mutants``.
+   * - 28
+     - In the update engine's first layout the worst setup path after clock
+       tree synthesis (+7.35 ps) ran from the captured overflow match vector
+       through the 64-way OR and the first-set search, the insert decision
+       and the entry select into the overflow write bus register.
+     - low
+     - The engine's response unit reduces the overflow match and free
+       vectors to a flag and an index each before its capture register, so
+       the register holds 14 bits instead of 128 and the decision starts
+       from flops. The capture cycle and every decision are unchanged. The
+       layout was not run again on the new RTL.
+     - ``make test-eng``, ``chn_fv_engine`` and the top-level tests of
+       ``make test``.
 
 Cases worked through and found sound: cuckoo moves with the copy written
 before the source is overwritten and both ways read in one cycle with write

@@ -271,14 +271,15 @@ entries) were not laid out yet.
   takes about ROWS_PER_WAY x 256 cycles (about 33,000 at 128 rows), during
   which the command FIFO is not drained. The interface specification does
   not state this figure.
-- Three wide crossings were found by reading the RTL and have no layout
-  yet: the 16 table responses (about 6,000 nets) meet at a 16:1 mux in the
-  engine's response register; the s17 key of mask and hash reaches the 64
-  overflow entry compares unregistered, the structure that missed by
-  -351 ps in the tuple table (design review row 24); and the overflow valid
-  bits cross to the engine's set-tuple decision through a 64-way OR per
-  table. The overflow write bus now runs from flops (design review row 26),
-  but the overflow has been laid out at no size.
+- Two wide crossings were found by reading the RTL and have not been laid
+  out together: the 16 table responses (about 6,000 nets) meet at a 16:1 mux
+  in the engine's response register, and the overflow valid bits cross to
+  the engine's set-tuple decision through a 64-way OR per table. Unit
+  layouts give these inputs a 500 ps budget but cannot show the wires
+  between the units. The s17 key of mask and hash no longer drives the
+  overflow compares (design review row 27), and the engine reduces the
+  overflow match and free vectors before its response register, but the
+  overflow array has been laid out at no size.
 - Some new checker assertions have not been seen to fail on a planted
   fault: the table checker's mask assertion and the engine checker's
   spilled-rule descriptor assertion, the engine checker's path-length copy

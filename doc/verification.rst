@@ -423,33 +423,25 @@ The waived toggles follow from the specification at the default size and no
 longer from start values. A waived bit that toggles makes ``make coverage``
 fail, since the bit is then not constant.
 
-The last ``make coverage`` run on the current RTL gave these figures. It was
-made with 29 default-size runs, before commit_exact and sink_stall_bound
-joined them. It failed on 12 toggle points, six bits that no run changed and that the
-specification does not keep constant. They are reported, not waived:
-
-- bits 3, 5, 6 and 7 of the protocol in the readback entry of table 14's
-  probe response (``tbl_eng_rsp_s21[14].readback.key.protocol``),
-- the probe match of overflow entry 2 (``ovf_eng_match_s21[2]``),
-- bit 6 of the protocol in the overflow write (``eng_ovf_wr.entry.key.protocol[6]``).
+The last ``make coverage`` run on the current RTL passed with the figures
+below, from the 50 runs of ``make test`` and the 32 default-size runs of
+the toggle bench. No toggle point was missed.
 
 ========================  ===================  ======  ======  ========
 Points                    Target               Hit     Total   Excluded
 ========================  ===================  ======  ======  ========
-Line                      make coverage-check  323     325     2
-Branch                    make coverage-check  416     416     0
+Line                      make coverage-check  326     328     2
+Branch                    make coverage-check  434     434     0
 Checker cover statements  make coverage-check  7       8       1
 Test-plan cover points    make coverage-check  22      22      0
-Toggle                    make coverage        36,970  37,206  224
+Toggle                    make coverage        36,982  37,206  224
 ========================  ===================  ======  ======  ========
 
 The test-plan cover point hit least often was ``c_moved_rule_delete``, twice.
 The toggle bench also writes covergroup data, so in the report of
 ``make coverage`` a covergroup bin counts the hits of both benches, while
-``make coverage-check`` counts those of ``make test`` alone. ``make test``
-took 52.5 CPU-minutes with the coverage build. ``make coverage-check`` took
-1.2 CPU-seconds after ``make test``, and ``make coverage`` 17.2 CPU-minutes
-after it for the toggle bench, its runs and the report.
+``make coverage-check`` counts those of ``make test`` alone. ``make coverage``
+took 83 CPU-minutes with every build, on two jobs.
 
 Cover points
 ------------

@@ -116,7 +116,7 @@ Figures are cycle counts at the default size unless a size is given, from
 | Mutation campaign of at least 200,000 headers, no hang, class counts printed | 4 runs of 50,000 headers in 71,725 to 74,629 cycles each, every result checked, class counts of the model and of the results equal (mutation_campaign, make test-long) |
 | A resident rule is never missed during a move | 181,051 and 292,103 lookups of a rule that kick paths moved 4 and 6 times, 218 and 262 lookup reads at the edge a write of the same row is made, no miss (elephant_kicks at 4 tables and 32 rows, two seeds) |
 | Mutants (97 one-line faults) | 86 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent, by eqy or by an sby miter from reset (make mutant-proofs); M53 waived with its reason in the table, one of the four allowed; 24.4 CPU-minutes in the last CI run (make mutants) |
-| Coverage of the RTL, the top's interconnect and the test plan | 323 of 325 line and 416 of 416 branch points hit, the other two lines running only at elaboration; all 22 cover points of the test plan hit, fewest 2 (make coverage-check, in CI); 36,970 of 37,206 toggle points hit, 224 excluded by name with their reasons and 12 not hit, so make coverage fails (make coverage, 17.2 CPU-minutes after make test), see the known issues |
+| Coverage of the RTL, the top's interconnect and the test plan | 326 of 328 line and 434 of 434 branch points hit, the other two lines running only at elaboration; all 22 cover points of the test plan hit, fewest 2 (make coverage-check, in CI); 36,982 of 37,206 toggle points hit and the other 224 excluded by name with their reasons (make coverage, 83 CPU-minutes with its builds) |
 | 600 MHz at the slow corner | met before placement, worst slack +430.9 ps (make synth, below); in layout met by admission, the result queue and the resolver, met through global routing by mask and hash at 4 tables, and not yet by the tuple table, which met setup and hold after clock-tree repair but not after global routing (make pnr, below) |
 | Formal proofs of the invariants | 9 proofs (the resolver at 4 and at 16 tables), every property unbounded by k-induction (make formal); see the test plan |
 | Update protocol models at the current stage map | both models pass, drain margin 5 cycles over the overflow check (make model) |
@@ -215,22 +215,15 @@ entries) were not laid out yet.
   registers and split result register, the engine's overflow write
   registers and the new checker references, and with benches built without
   coverage. They predate the current RTL.
-- The line, branch and cover-point figures above are from the last
-  clean-clone CI run of the current RTL. The toggle figures are from `make
-  coverage` on the current RTL before commit_exact and sink_stall_bound
-  joined the default-size tests, which the toggle bench also runs. The
-  toggle bench starts every variable at zero and clears its counters at the
-  first release of reset, so the toggle exclusions name only bits that the
-  specification keeps constant at the default size. `make coverage` fails
-  on 12 toggle points, six bits that no run changed: bits 3, 5, 6 and 7 of
-  the protocol in table 14's probe readback entry, the probe match of
-  overflow entry 2 and bit 6 of the protocol in the overflow write. They are
-  gaps in the stimulus (toggle_sweep inserts its protocol-255 key into one
-  table only), are listed in the test plan and are not waived. The engine's
-  kick-bound clamp is reached only in the engine testbench, because the
-  KICK_BOUND register already stores 128 for larger writes, and the FIFO
-  cover point "full, pop and push in one cycle" is excluded because every
-  FIFO refuses a push while full.
+- The coverage figures above are from `make coverage` on the current RTL,
+  which runs the simulations of `make test` with line, branch and
+  cover-point data and adds the toggle bench. The toggle bench starts every
+  variable at zero and clears its counters at the first release of reset,
+  so the toggle exclusions name only bits that the specification keeps
+  constant at the default size. The engine's kick-bound clamp is reached
+  only in the engine testbench, because the KICK_BOUND register already
+  stores 128 for larger writes, and the FIFO cover point "full, pop and push
+  in one cycle" is excluded because every FIFO refuses a push while full.
 - toggle_sweep aims keys at chosen rows by solving the H3 matrices of the
   RTL package. The matrices choose only the stimulus, and every status,
   result and register read is checked against the reference model.

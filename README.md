@@ -117,7 +117,7 @@ Figures are cycle counts at the default size unless a size is given, from
 | A resident rule is never missed during a move | 181,051 and 292,103 lookups of a rule that kick paths moved 4 and 6 times, 218 and 262 lookup reads at the edge a write of the same row is made, no miss (elephant_kicks at 4 tables and 32 rows, two seeds) |
 | Mutants (97 one-line faults) | 86 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent, by eqy or by an sby miter from reset (make mutant-proofs); M53 waived with its reason in the table, one of the four allowed; 24.4 CPU-minutes in the last CI run (make mutants) |
 | Coverage of the RTL, the top's interconnect and the test plan | 326 of 328 line and 434 of 434 branch points hit, the other two lines running only at elaboration; all 22 cover points of the test plan hit, fewest 2 (make coverage-check, in CI); 36,982 of 37,206 toggle points hit and the other 224 excluded by name with their reasons (make coverage, 83 CPU-minutes with its builds) |
-| 600 MHz at the slow corner | met before placement, worst slack +430.9 ps (make synth, below); in layout met by admission, the result queue and the resolver, met through global routing by mask and hash at 4 tables, and not yet by the tuple table, which met setup and hold after clock-tree repair but not after global routing (make pnr, below) |
+| 600 MHz at the slow corner | met before placement, worst slack +430.9 ps (make synth, below); in layout met by admission, the result queue and the resolver, met through global routing by mask and hash at 4 tables and by the update engine, and not yet by the tuple table, which met setup and hold after clock-tree repair but not after global routing (make pnr, below) |
 | Formal proofs of the invariants | 9 proofs (the resolver at 4 and at 16 tables), every property unbounded by k-induction (make formal); see the test plan |
 | Update protocol models at the current stage map | both models pass, drain margin 5 cycles over the overflow check (make model) |
 
@@ -172,12 +172,22 @@ their broadcast across the block.
 | chn_result | default | +342.2 | +47.0 | 0 | 6,700 | met, routed |
 | chn_resolver | default | +255.7 | +26.9 | 0 | 6,213 | met, routed |
 | chn_mask_hash | 4 tables | +367.3 after global routing | no violation after global routing | not finished | 19,906 | met through global routing; detailed routing was stopped in its first iteration to free the machine for the tuple table |
-| chn_tuple_table | default, 44 macros in a fixed grid | +89.1 after clock-tree repair, -194 at the start of repair after global routing | +0.02 after clock-tree repair | not routed | 19,696 | met through clock-tree repair; global routing without overflow; still in timing repair after global routing when this was written, see the known issues |
+| chn_tuple_table | default, 44 macros in a fixed grid | +89.1 after clock-tree repair, -202.9 after repair at global routing | +0.02 after clock-tree repair | not routed | 19,696 | missed after global routing; detailed routing was killed for memory at 22 GB and 30 %; the RTL has changed since (design review row 25) |
+| chn_update_engine | default, 10% utilization for its 9,085 pins | +2.56 after global routing | no violation after global routing | not routed | 54,569 | met through global routing without overflow; detailed routing was killed for memory at 21.7 GB in its first iteration |
 
 The chn_admission and chn_result rows are from the RTL before the tuple
-table change of design review row 24, which does not touch them. The key
-extractor, update engine, command and status unit and overflow array (at 16
-entries) were not laid out yet.
+table change of design review row 24, which does not touch them. Since these
+layouts, admission, the resolver and the result unit have changed only in
+enables, names of widths and the registered init_done, the overflow array
+has taken its own s17 key register (row 27) and the engine reduces the
+overflow vectors before its response register (row 28). The engine row is
+from the RTL before that change. The key extractor, the command and status
+unit and the overflow array (at 16 entries) have not been laid out to the
+end. A key extractor run on the current extractor RTL met setup after
+global routing (+389.5 ps) with no hold violation at 41.5k cells, and its
+detailed routing did not finish: it was stopped once for memory and once,
+in its second iteration with 11,538 violations left, by a shutdown of the
+machine.
 
 ## Known issues
 
@@ -195,9 +205,12 @@ entries) were not laid out yet.
   again, and its detailed routing does not fit this machine's 23 GB at four
   threads. The earlier attempts and their fixes are in design review rows
   20 to 24.
-- The key extractor, update engine, command and status unit and overflow
-  array (at 16 entries) were not laid out, and mask and hash (at 4 tables)
-  was not routed to the end.
+- The key extractor, the command and status unit and the overflow array
+  (at 16 entries) have not been laid out to the end, and neither mask and
+  hash (at 4 tables) nor the update engine was routed to the end. The
+  engine's detailed routing at the default size needs more than 21.7 GB,
+  and the tuple table's more than 22 GB, so on this machine they fit only
+  at reduced sizes.
 - `make gates` (outside CI, about 90 CPU-minutes) last passed on the RTL
   before each table registered its masked key and forward flags, and has
   not been run on the current RTL: 14 top-level runs on the netlist at 4

@@ -56,7 +56,7 @@ TOP_LONG_TESTS ?= $(addprefix $(TOP_SIZE):,fill_target:1 insert_rate_target:1 \
 ENG_SIZES ?= 4/32/16 16/128/64
 
 .PHONY: all lint elab synth pnr formal test test-ext test-eng test-top test-model test-regs test-pcap mutants \
-	mutant-proofs model clean test-long coverage coverage-check coverage-toggle FORCE
+	checker-faults mutant-proofs model clean test-long coverage coverage-check coverage-toggle FORCE
 
 all: lint elab test
 
@@ -416,6 +416,12 @@ coverage: $(EXT_LOGS) $(ENG_LOGS) $(TOP_LOGS) coverage-toggle
 # MUTANTS (deliberate test bugs, each applied to a copy of the RTL)
 mutants:
 	python3 scripts/mutants_run.py --build $(BUILD)/mutants -j $(JOBS)
+
+# planted faults of dv/checkers/planted_faults.tsv (deliberate test bugs, outside CI): each must
+# fail its test on exactly the assertions its row names
+checker-faults:
+	python3 scripts/mutants_run.py --faults dv/checkers/planted_faults.tsv --build $(BUILD)/checker_faults \
+	  -j $(JOBS)
 
 # equivalence proofs of the rows the table marks equivalent, eqy scripts and sby miters
 # (outside CI, up to about twenty minutes each)

@@ -33,6 +33,378 @@ datagram end after an extension header, because the walk checks only the
 bytes it needs. The result and status FIFO checkers fail on a push while
 full, which the command FIFO answers with SLVERR instead.
 
+Checker faults
+--------------
+
+The checker assertions are shown to fail by the deliberate test bugs of
+``dv/checkers/planted_faults.tsv``, each a change of one RTL line.
+``make checker-faults`` (outside CI) applies them to copies of the RTL with
+``scripts/mutants_run.py --faults``, guarded in one build per bench as for the
+mutants, and runs each row's test on seed 1, at 4/32/16 where the bench takes
+a size. A row counts as caught only when its test fails and the assertions
+that fail in the first failing cycle are exactly those it names. Verilator
+stops after the first failed assertion it evaluates, so the runner repeats
+every failing run with ``+verilator+error+limit+10000``. That run lists every
+assertion of the cycle and shows whether the testbench alone fails too, first
+or later, or passes ("no verdict" where the limit was reached first). Where a
+row names several assertions, they check the same event and we found no
+one-line fault that separates them. The last run caught all 147 rows in 48.6
+CPU-minutes, one build at a time (JOBS=1), and showed 162 of the 215
+assertions failing.
+
+==== ======================================= ======================== =========== ==============================
+Row  Deliberate test bug                     Test                     Testbench   Assertions that failed first
+==== ======================================= ======================== =========== ==============================
+F01  Occupancy ignores fills                 random_lookup            fails later a_mask_changes_only_when_empty
+     (chn_eng_occupancy.sv)
+F02  Spill owner flag never set              engine spilled_tuple     fails first a_desc_change_without_spill
+     (chn_eng_spill.sv)
+F03  Kick path length never grows            engine kick              fails later a_path_length_copy
+     (chn_eng_kick_path.sv)
+F04  Sync write taken at the probe           engine commit            fails later a_sync_row_answered
+     handshake, not the response
+     (chn_update_engine.sv)
+F05  Overflow mask decoded from the last     random_lookup            fails later a_write_mask
+     write's descriptor
+     (chn_eng_write_port.sv)
+F06  Overflow entry load decoded from the    random_lookup            fails later a_write_entry_load
+     last write's index
+     (chn_eng_write_port.sv)
+F07  A push reloads the control staging      cmd_fifo_full            passes      a_push_refused_keeps_staging
+     register (chn_csr.sv)
+F08  KICK_BOUND clamp compares seven bits    irq_status_level         fails later a_kick_bound_limit
+     (chn_csr.sv)
+F09  Probe valid kept after acceptance       engine insert            fails later a_one_probe_outstanding
+     (chn_update_engine.sv)
+F10  Probe step ends at acceptance           engine insert            fails first a_no_write_in_flight
+     (chn_update_engine.sv)
+F11  Engine leaves INIT without init_done    engine init              fails first a_no_command_before_init
+     (chn_update_engine.sv)
+F12  Table write enable set in reset         engine init              fails first a_no_write_before_init
+     (chn_eng_write_port.sv)                                                      a_sync_names_shadow
+                                                                                  a_sync_row_dirty
+F13  Insert writes a table past NUM_TABLES   engine insert            fails first a_entry_write_table
+     (chn_update_engine.sv)
+F14  Delete clears the active bit            engine delete            fails later a_active_bit_with_entry
+     (chn_update_engine.sv)
+F15  Overflow delete clears the active bit   engine overflow          fails first a_ovf_active_bit_with_entry
+     (chn_update_engine.sv)
+F16  Table sync names the active bit         engine commit            fails first a_sync_names_shadow
+     (chn_eng_write_port.sv)
+F17  Overflow sync names the active bit      engine commit            fails first a_ovf_sync_names_shadow
+     (chn_update_engine.sv)
+F18  Drain one cycle short                   engine commit            passes      a_sync_after_drain
+     (chn_eng_commit.sv)                                                          a_old_generation_after_drain
+F19  Drain one cycle long                    engine commit            passes      a_drain_length
+     (chn_eng_commit.sv)
+F20  Sync write leaves its row dirty         engine commit            fails later a_sync_clears_dirty
+     (chn_eng_commit.sv)
+F21  Entry write leaves its row clean        engine insert            fails later a_entry_write_marks_dirty
+     (chn_eng_commit.sv)
+F22  Sync write marks row 0 dirty            engine commit            passes      a_sync_sets_no_dirty
+     (chn_eng_commit.sv)                                                          a_sync_adds_no_dirty
+F23  Sync probe of the row after the dirty   engine commit            no verdict  a_sync_probes_dirty_row
+     one (chn_update_engine.sv)
+F24  Sync write to the row after the probed  engine commit            fails later a_sync_row_dirty
+     one (chn_eng_write_port.sv)
+F25  Commit skips dirty rows in the upper    engine commit            fails first a_sync_ends_clean
+     half (chn_update_engine.sv)
+F26  Engine takes KICK_BOUND unclamped       engine kick_bound_clamp  fails later a_bound_within_max
+     (chn_eng_kick.sv)
+F27  Kick walk takes one step past the       engine kick_bound        fails later a_steps_within_bound
+     bound (chn_update_engine.sv)                                                 a_path_within_bound
+F28  First kick push counts no step          engine kick              passes      a_path_within_steps
+     (chn_update_engine.sv)
+F29  Path membership never hits              engine kick              fails later a_path_push_new_location
+     (chn_eng_kick_path.sv)
+F30  Set tuple also issues a probe           engine set_tuple         fails later a_desc_settles_before_probe
+     (chn_update_engine.sv)
+F31  Set tuple ignores the occupancy         engine set_tuple         fails later a_desc_change_when_empty
+     (chn_update_engine.sv)
+F32  Occupancy resets to all ones            engine init              fails later a_occupancy_within_table
+     (chn_eng_occupancy.sv)
+F33  Occupancy resets to a full table        engine insert            fails first a_occupancy_fill_below_max
+     (chn_eng_occupancy.sv)
+F34  Fill event never registered             engine pending_delete    fails first a_occupancy_free_when_held
+     (chn_eng_occupancy.sv)
+F35  Move writes the new rule instead of     engine kick              fails first a_move_writes_copy
+     the copy (chn_update_engine.sv)
+F36  Next move keeps the last destination    engine kick              fails later a_source_after_copy
+     (chn_update_engine.sv)
+F37  Set tuple flips the generation          engine set_tuple         fails first a_flip_by_commit
+     (chn_update_engine.sv)
+F38  Commit also issues a probe              engine commit            passes      a_flip_no_probe
+     (chn_update_engine.sv)
+F39  Commit skips drain and sync             update_corners           fails first a_old_generation_after_drain
+     (chn_update_engine.sv)
+F40  Status step never ends                  engine insert            fails first a_status_for_command
+     (chn_update_engine.sv)
+F41  Write step returns to idle without a    engine insert            fails first a_accept_when_done
+     status (chn_update_engine.sv)
+F42  Status tag from the table number        engine insert            fails first a_status_word_tag
+     (chn_update_engine.sv)
+F43  Statuses without a location carry the   engine set_tuple         fails first a_status_word_location_zero
+     search row (chn_update_engine.sv)
+F44  Status table from the clamped index     engine set_tuple         passes      a_status_word_table
+     (chn_update_engine.sv)
+F45  Spill status puts the entry in the      engine spill_full        fails first a_status_word_overflow_location
+     slot field (chn_update_engine.sv)
+F46  Overflow insert status without the      engine overflow          fails first a_status_word_overflow_entry
+     overflow flag (chn_update_engine.sv)
+F47  Write step returns to decide            engine insert            fails later a_step_order
+     (chn_update_engine.sv)
+F48  Kick retry on a path victim counts no   engine kick              fails later a_kick_round_counts
+     step (chn_update_engine.sv)
+F49  Move position not decremented           engine kick              fails later a_move_round_counts
+     (chn_update_engine.sv)
+F50  Move position loaded on every response  engine insert            passes      a_move_index_held
+     (chn_update_engine.sv)
+F51  Sync write never reaches the bus        engine commit            fails later a_sync_round_counts
+     (chn_eng_write_port.sv)
+F52  Write steps reported as STATUS          engine insert            passes      a_step_encoding
+     (chn_update_engine.sv)
+F53  Write step waits for a probe response   engine insert            no verdict  a_one_cycle_step
+     (chn_update_engine.sv)
+F54  Sync step issues no probe               engine commit            no verdict  a_wait_has_probe
+     (chn_update_engine.sv)
+F55  Sync wait ignores the response          engine commit            no verdict  a_wait_ends_on_response
+     (chn_update_engine.sv)
+F56  Dirty-row search never ready while a    engine commit            no verdict  a_sync_step_bound
+     row is dirty (chn_eng_commit.sv)
+F57  Probe waiting ignores ready             engine insert            fails first a_probe_waiting
+     (chn_update_engine.sv)
+F58  Status register reloaded in the status  engine traffic           fails first a_status_hold
+     step (chn_update_engine.sv)
+F59  Forward merge drops sync bits           commit_midflight         passes      a_read_returns_new_row
+     (chn_tuple_table.sv)                                                         a_read_old_or_new
+F60  Forward flag of macro column 1 held     commit_midflight         passes      a_forward_flags_are_written_read
+     low (chn_tuple_table.sv)
+F61  Key register loaded only for headers    random_lookup            fails later a_key_is_read
+     (chn_tuple_table.sv)                                                         a_key_compare_is_read
+F62  Probe readback from way 0 slot 0        random_lookup            passes      a_probe_readback_is_read
+     (chn_tuple_table.sv)
+F63  Probe selects no slot for the hit port  random_lookup            passes      a_probe_hit_port_is_readback
+     (chn_tuple_table.sv)
+F64  Hit port priority and rule registered   random_lookup            fails later a_header_hit_port_is_selected
+     only for probes (chn_tuple_table.sv)
+F65  Probe generation bits swapped           random_lookup            fails later a_probe_valid_is_read
+     (chn_tuple_table.sv)
+F66  Probe key compare inverted in s21       random_lookup            fails later a_probe_key_compare_is_read
+     (chn_tuple_table.sv)
+F67  Probe key compare inverted in s20       random_lookup            fails later a_key_compare_is_read
+     (chn_tuple_table.sv)
+F68  Header hit uses the other generation    random_lookup            fails later a_slot_hit_is_read
+     bit (chn_tuple_table.sv)
+F69  Hit port ignores slot 0                 random_lookup            fails later a_header_hit_port_is_selected
+     (chn_tuple_table.sv)                                                         a_header_hits_new_row
+F70  Table insert duplicates accepted        random_lookup            fails first a_hit_select_one_entry
+     (chn_update_engine.sv)
+F71  Probes make slot hits                   random_lookup            passes      a_hit_only_for_headers
+     (chn_tuple_table.sv)
+F72  Header select ORs in the readback slot  random_lookup            fails later a_miss_selects_nothing
+     (chn_tuple_table.sv)
+F73  Probes also marked as headers at s20    random_lookup            passes      a_header_probe_exclusive_s20
+     (chn_tuple_table.sv)
+F74  Table write enable set in reset         random_lookup            passes      a_no_write_before_init
+     (chn_eng_write_port.sv)                                                      a_write_after_init
+                                                                                  a_write_row_in_range
+                                                                                  a_rows_in_range
+                                                                                  a_entry_write_table
+                                                                                  a_active_bit_with_entry
+F75  AXI port enabled in reset (chn_csr.sv)  irq_status_level         fails later a_ready_reset (CSR)
+                                                                                  a_ready_low_in_reset
+F76  Write response valid in reset           irq_status_level         passes      a_valid_reset
+     (chn_csr.sv)                                                                 a_valid_low_in_reset
+F77  Write response EXOKAY (chn_csr.sv)      irq_status_level         fails first a_bresp_legal
+F78  Read response EXOKAY (chn_csr.sv)       irq_status_level         fails first a_rresp_legal
+F79  awready ignores the pending response    irq_status_level         passes      a_one_write
+     (chn_csr.sv)
+F80  arready ignores the pending read data   irq_status_level         passes      a_one_read
+     (chn_csr.sv)
+F81  Refused push answered OKAY              cmd_fifo_full            fails first a_push_refused
+     (chn_csr.sv)
+F82  Push into the last free entry answered  cmd_fifo_full            fails first a_push_taken
+     SLVERR (chn_csr.sv)
+F83  Push not gated by full (chn_csr.sv)     cmd_fifo_full            passes      a_cmd_push_not_full
+F84  Command popped while full and the       cmd_fifo_full            fails later a_cmd_pop_handshake
+     engine busy (chn_csr.sv)
+F85  Command popped while empty              irq_status_level         passes      a_cmd_pop_not_empty
+     (chn_csr.sv)                                                                 a_cmd_pop_handshake
+F86  Command valid low while full            cmd_fifo_full            fails later a_cmd_valid
+     (chn_csr.sv)
+F87  Status ready high while full            cmd_fifo_full            fails later a_sts_ready
+     (chn_csr.sv)
+F88  Status handshake dropped on a pop       random_lookup            fails later a_sts_push_handshake
+     (chn_csr.sv)
+F89  Status popped while empty (chn_csr.sv)  irq_status_level         passes      a_sts_pop_not_empty
+F90  Status pushed while full (chn_csr.sv)   cmd_fifo_full            passes      a_sts_push_not_full
+                                                                                  a_no_full_push
+                                                                                  a_sts_push_handshake
+F91  Status available follows full           irq_status_level         fails later a_status_available
+     (chn_csr.sv)
+F92  FULL flag set by INVALID (chn_csr.sv)   irq_status_level         fails first a_full_set
+F93  INVALID flag set by FULL (chn_csr.sv)   irq_status_level         fails later a_invalid_set
+F94  Clear beats a set (chn_csr.sv)          irq_pending              fails later a_set_beats_clear
+                                                                                  a_invalid_set
+F95  Clear ignored (chn_csr.sv)              irq_status_level         fails later a_clear
+F96  Set raises every other flag             irq_status_level         fails later a_held
+     (chn_csr.sv)
+F97  irq ignores IRQ_ENABLE (chn_csr.sv)     irq_status_level         fails later a_irq_level
+F98  FIFO reads at the write pointer         random_lookup            fails later a_order
+     (chn_fifo.sv)
+F99  FIFO full one word early (chn_fifo.sv)  cmd_fifo_full            fails later a_full
+F100 FIFO empty at one word (chn_fifo.sv)    random_lookup            no verdict  a_empty
+F101 FIFO write pointer steps by two         random_lookup            fails later a_write_ptr
+     (chn_fifo.sv)
+F102 FIFO level steps on a push with a pop   latency                  fails later a_level
+     (chn_fifo.sv)                                                                a_write_ptr
+                                                                                  a_sts_level_step
+F103 Resolver miss leaves take the top       random_lookup            fails later a_winner
+     priority (chn_resolver.sv)                                                   a_winner_miss_zero
+F104 Resolver table sources reversed         random_lookup            fails later a_winner
+     (chn_resolver.sv)
+F105 Result queue popped while empty         latency                  passes      a_queue_no_underflow
+     (chn_result.sv)
+F106 Result generation bit inverted          random_lookup            fails first a_result_word
+     (chn_result.sv)
+F107 Result register always loaded from the  latency                  fails first a_result_in_order
+     queue (chn_result.sv)                                                        a_result_word
+                                                                                  a_reserved_zero
+F108 Result register loaded while stalled    latency                  fails first a_tdata_stable
+     (chn_result.sv)                                                              a_result_held (port)
+                                                                                  a_result_in_order
+                                                                                  a_result_word
+F109 Credit returned while stalled           latency                  fails later a_credit_per_handshake
+     (chn_result.sv)
+F110 Admission generation inverted           random_lookup            fails later a_gen_tag
+     (chn_admission.sv)
+F111 s1 valid from tvalid                    random_lookup            fails later a_stage1_valid
+     (chn_admission.sv)
+F112 Bubble counter steps by two             random_lookup            no verdict  a_bubble_counter
+     (chn_admission.sv)
+F113 Credit count steps by two               random_lookup            fails later a_credit_step
+     (chn_admission.sv)
+F114 Credit flag from the count before the   latency                  fails later a_credit_flag
+     update (chn_admission.sv)                                                    a_credit_no_overrun
+F115 tready ignores the credit flag          latency                  fails later a_ready_needs_credit
+     (chn_admission.sv)                                                           a_credit_no_overrun
+F116 tready ignores init_done                random_lookup            passes      a_ready_init
+     (chn_admission.sv)                                                           a_header_ready_low_in_init
+                                                                                  a_ready_needs_credit
+F117 Overflow sync carries entry_en          random_lookup            fails later a_sync_alone
+     (chn_update_engine.sv)                                                       a_sync_one_generation (overflow)
+                                                                                  a_ovf_sync_names_shadow
+F118 Overflow entry free when its active     random_lookup            fails later a_rewrite_free_entry
+     bit is clear (chn_eng_response.sv)
+F119 Overflow insert past OVERFLOW_ENTRIES   random_lookup            fails later a_write_index_exists
+     (chn_update_engine.sv)
+F120 Probe withdrawn when stalled            random_lookup            no verdict  a_probe_stable
+     (chn_update_engine.sv)                                                       a_probe_held_until_ready
+                                                                                  a_wait_has_probe
+F121 Sync probe row past the table           random_lookup            passes      a_probe_row_in_range
+     (chn_update_engine.sv)
+F122 Forwarded sync bits zero                random_lookup            passes      a_copy_of_write
+     (chn_write_forward.sv)
+F123 Insert row past the table               random_lookup            passes      a_rows_in_range
+     (chn_update_engine.sv)                                                       a_write_row_in_range
+F124 Read raises a write response            irq_status_level         passes      a_write_response_requested
+     (chn_csr.sv)
+F125 Write raises a read response            irq_status_level         passes      a_read_response_requested
+     (chn_csr.sv)
+F126 Miss counted for exceptions             counters                 fails later a_stats_read
+     (chn_csr_counters.sv)
+F127 Extractor sets the probe flag           extractor                fails later a_probe_clear
+     (chn_key_extract.sv)
+F128 Extractor generation inverted           extractor                fails first a_gen_carried
+     (chn_key_extract.sv)
+F129 Extractor ingress port zero             extractor                fails first a_in_port_carried
+     (chn_key_extract.sv)
+F130 Extractor drops outputs of generation   extractor                fails later a_latency_forward
+     1 (chn_key_extract.sv)
+F131 Extractor family bit 1 set              extractor                fails first a_family_legal
+     (chn_key_extract.sv)
+F132 Addresses kept at KEEP_FAMILY           extractor                fails first a_ip_header_fields
+     (chn_key_extract.sv)
+F133 Bubble without a waiting probe          random_lookup            passes      a_ready_with_credit
+     (chn_admission.sv)                                                           a_bubble_probe
+F134 Bubble at any counter value             random_lookup            passes      a_bubble_probe
+     (chn_admission.sv)
+F135 Credit returned on tready alone         latency                  fails later a_credit_per_handshake
+     (chn_result.sv)                                                              a_credit_return_owed
+F136 Extractor sets the probe flag           random_lookup            no verdict  a_probe_clear
+     (chn_key_extract.sv)                                                         a_extractor_sends_no_probe
+F137 Resolver generation inverted            random_lookup            no verdict  a_meta_delay
+     (chn_resolver.sv)
+F138 Resolver marks headers as probes        random_lookup            passes      a_meta_delay
+     (chn_resolver.sv)                                                            a_header_or_probe (result)
+F139 tvalid ignores the queue                latency                  fails later a_queue_behind_output
+     (chn_result.sv)                                                              a_result_held (result)
+F140 tvalid set in reset (chn_result.sv)     latency                  fails later a_tvalid_reset
+                                                                                  a_valid_low_in_reset
+F141 tvalid reloaded while stalled           random_lookup            fails later a_tvalid_held
+     (chn_result.sv)                                                              a_result_held (port)
+                                                                                  a_result_held (result)
+F142 Miss results take source 1              random_lookup            fails first a_result_miss_zero
+     (chn_result.sv)                                                              a_result_word
+F143 Forward merge also replaces slot 0      elephant_kicks           fails later a_read_other_write_unchanged
+     (chn_tuple_table.sv)                                                         a_read_old_or_new
+                                                                                  a_read_returns_new_row
+                                                                                  a_key_compare_is_read
+                                                                                  a_slot_hit_is_read
+F144 Table sync names both generations       random_lookup            passes      a_sync_one_generation (table)
+     (chn_eng_write_port.sv)                                                      a_sync_names_shadow
+F145 Probe response taken from s19           random_lookup            fails later a_probe_response_latency
+     (chn_acl_top.sv)
+F146 Command ready in the status step        engine insert            fails later a_ready_only_idle
+     (chn_update_engine.sv)
+F147 Drain never ends                        engine commit            no verdict  a_no_sync_in_drain
+     (chn_update_engine.sv)                                                       a_drain_length
+==== ======================================= ======================== =========== ==============================
+
+The other 53 assertions have no row:
+
+- ``a_bvalid_held`` and ``a_rvalid_held`` of the CSR checker and
+  ``a_write_response_held`` and ``a_read_response_held`` of the port checker
+  cannot fail in any current test, because the testbench CPU raises bready and
+  rready with its request and keeps them high until the response.
+- The mask and hash checker's assertions other than
+  ``a_extractor_sends_no_probe``, ``a_probe_held_until_ready`` and
+  ``a_probe_row_in_range``, the overflow checker's ``a_best_hit``,
+  ``a_probe_match``, ``a_miss_fields_zero``, ``a_probe_no_hit`` and
+  ``a_header_or_probe``, and the table checker's
+  ``a_header_probe_exclusive_s19`` need a fault in ``rtl/chn_mask_hash.sv`` or
+  ``rtl/chn_overflow.sv`` and have none yet (15 assertions).
+- 17 key and walk assertions of the extractor checker have no fault yet:
+  ``a_clean_is_ip``, ``a_exception_l4_zero``, ``a_no_family_fields_zero``,
+  ``a_not_ip_fields``, ``a_bad_ihl_ipv4``, ``a_fragment_family``,
+  ``a_chain_past_ipv6``, ``a_ipv4_addr_low_zero``, ``a_icmp_high_zero``,
+  ``a_other_protocol_l4_zero``, ``a_offset_phase``, ``a_offset_floor``,
+  ``a_stage_family``, ``a_stage_clean_keep``, ``a_stage_l4_late``,
+  ``a_end_within_frame`` and ``a_walk1_offset_ceiling``.
+- Some can fail only together with or after another assertion:
+  ``a_cmd_level``, ``a_sts_level`` and the FIFO checker's ``a_level_range``
+  after ``a_level``, the admission checker's ``a_credit_range`` after
+  ``a_credit_no_overrun``, ``a_bubble_spacing`` after ``a_bubble_probe`` or
+  ``a_bubble_counter``, ``a_lookup_after_init`` after ``a_ready_init`` or
+  ``a_no_command_before_init``, and ``a_queue_no_overflow`` and
+  ``a_queue_occupancy`` after the credit assertions of admission.
+  ``a_cmd_level_step`` repeats the FIFO level check for the command FIFO, as
+  ``a_sts_level_step`` does in F102, and has no row of its own.
+- We found no one-line fault for the rest. ``a_init_done_never_falls`` needs a
+  new write of the flag, which is set only by reset and at the last
+  initialization row. The admission checker's ``a_ready_reset`` needs both the
+  credit flag and init_done high in reset. A wrong wrap of the read pointer
+  breaks the order of the command and status FIFOs, whose depths are powers of
+  two, before ``a_read_ptr_range`` sees the result queue's pointer leave its
+  range. A shorter path from a write to the next decode, which
+  ``a_set_tuple_decode_settled`` needs, also breaks ``a_step_order``.
+  KICK_BOUND never changes within a walk in the tests, and a fault in the step
+  counter trips ``a_kick_round_counts`` before ``a_kick_count_rises``.
+  ``a_path_push_not_full`` needs a walk of 128 new victims. A result or
+  extractor output without a header (``a_result_formed``,
+  ``a_latency_backward``) carries stale or unloaded data, which the word and
+  field assertions see in the same cycle.
+
 Testbenches
 -----------
 

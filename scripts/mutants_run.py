@@ -29,6 +29,11 @@ waiver. --prove runs those proofs instead of the tests: an eqy script
 (dv/mutants/<id>.eqy) or a miter description (dv/mutants/<id>.miter), which
 sby proves by k-induction and which must also fail on copies where the
 description's edit lets the mutant be seen.
+
+--faults runs a table of planted checker faults instead (deliberate test bugs
+with the columns of FAULT_COLUMNS), built and run like the mutants. A fault is
+CAUGHT only when its test fails and the assertions that fail in the first
+failing cycle are exactly those the row names, usually one.
 """
 
 import argparse
@@ -50,6 +55,7 @@ from mutants_draw import split_comment, statements  # noqa: E402
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "waiver"]
+FAULT_COLUMNS = ["id", "file", "line", "old", "new", "test", "assertion"]
 WAIVED_PER_ROWS = 20
 
 EXT_SOURCES = [
@@ -89,7 +95,7 @@ endpackage
 """
 
 
-def read_table(path):
+def read_table(path, columns=COLUMNS):
     rows = []
     with open(path) as handle:
         for line in handle.read().split("\n"):
@@ -98,7 +104,7 @@ def read_table(path):
             fields = line.split("\t")
             if fields[0] == "id":
                 continue
-            rows.append(dict(zip(COLUMNS, fields + [""] * (len(COLUMNS) - len(fields)))))
+            rows.append(dict(zip(columns, fields + [""] * (len(columns) - len(fields)))))
     return rows
 
 
@@ -147,11 +153,11 @@ def objcache():
     return " OBJCACHE=ccache" if shutil.which("ccache") else ""
 
 
-def run_command(bench, name, work, seed, number):
+def run_command(bench, name, work, seed, number, extra=()):
     binary = os.path.join(work, "obj", {"ext": "Vchn_ext_tb", "eng": "Vchn_eng_tb",
                                         "top": "Vchn_tb_top"}[bench])
     plusargs = [f"+SEED={seed}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}",
-                f"+MUTANT={number}"]
+                f"+MUTANT={number}", *extra]
     if bench != "ext":
         plusargs.insert(0, f"+TEST={name}")
     return [binary, *plusargs]
@@ -392,12 +398,12 @@ def build(bench, size, work, schema, args):
     return None, None
 
 
-def run(bench, name, work, number, args):
+def run(bench, name, work, number, args, extra=(), tag=""):
     """(PASS or FAIL or TIME-OUT, reason) of one run."""
-    log = os.path.join(work, f"run_{name}_{number}.log")
+    log = os.path.join(work, f"run_{name}_{number}{tag}.log")
     try:
         with open(log, "w") as handle:
-            ran = subprocess.run(run_command(bench, name, work, args.seed, number), cwd=work,
+            ran = subprocess.run(run_command(bench, name, work, args.seed, number, extra), cwd=work,
                                  stdout=handle, stderr=subprocess.STDOUT, env=environment(args),
                                  timeout=args.run_timeout)
     except subprocess.TimeoutExpired:
@@ -775,6 +781,96 @@ def campaign(rows, args):
     return results
 
 
+# ---------------------------------------------------------------------------
+# PLANTED CHECKER FAULTS
+# ---------------------------------------------------------------------------
+FIRED = re.compile(r"^\[(\d+)\] %Error: .*?Assertion failed in (\S+):", re.M)
+BENCH_ERROR = re.compile(r"^(ERROR \[cycle|eng_tb: ERROR|FAIL).*$", re.M)
+BENCH_PASS = re.compile(r"^(TEST \S+: PASS|(eng|ext)_tb: [1-9]\d* passed, 0 failed)$", re.M)
+# failed assertions printed before a run that leaves them running stops
+CONTINUE_LIMIT = 10000
+
+
+def named(scope, labels):
+    """True when an assertion's scope ends in one of the labels (a name, or instances and name)."""
+    return any(scope == label or scope.endswith("." + label) for label in labels)
+
+
+def fault_check(row, args):
+    """(caught, detail) of a planted fault whose test failed.
+
+    A run stops after the first failed assertion it evaluates, so the test is run again with
+    failed assertions left running. That run gives every assertion that failed in the first
+    failing cycle, and whether and when the testbench alone fails."""
+    bench, size, name = bench_of(row["test"])
+    work, number = os.path.join(args.build, row["id"]), 0
+    if not os.path.isdir(work):
+        work = os.path.join(args.build, f"schema_{bench}{'_' + size if size else ''}")
+        number = int(row["id"][1:])
+    expected = row["assertion"].split(",")
+    with open(os.path.join(work, f"run_{name}_{number}.log"), errors="replace") as handle:
+        stopped = FIRED.search(handle.read())
+    if not stopped or not named(stopped.group(2), expected):
+        return False, f"the failing log names {stopped.group(2) if stopped else 'no assertion'}"
+
+    outcome, _ = run(bench, name, work, number, args,
+                     (f"+verilator+error+limit+{CONTINUE_LIMIT}",), "_continue")
+    with open(os.path.join(work, f"run_{name}_{number}_continue.log"), errors="replace") as handle:
+        output = handle.read()
+    fired = FIRED.search(output)
+    if not fired:
+        return False, f"no assertion failed ({outcome} with assertions left running)"
+    scopes = {scope for time, scope in FIRED.findall(output) if time == fired.group(1)}
+    missing = [label for label in expected if not any(named(scope, [label]) for scope in scopes)]
+    if missing or any(not named(scope, expected) for scope in scopes):
+        return False, f"failed first: {', '.join(sorted(scopes))}"
+
+    error = BENCH_ERROR.search(output)
+    if error:
+        order = "after" if fired.start() < error.start() else "before"
+        return True, f"the testbench fails too, {order} the assertion: {error.group(0)[:120]}"
+    if BENCH_PASS.search(output):
+        return True, "the testbench alone passes"
+    if re.search(r"^Aborting", output, re.M):
+        return True, f"the run stopped at the limit of {CONTINUE_LIMIT} failed assertions"
+    return True, f"the testbench gave no verdict with the assertions left running ({outcome})"
+
+
+def planted(args):
+    """Exit status of the planted faults of args.faults."""
+    rows = [row for row in read_table(args.faults, FAULT_COLUMNS)
+            if not args.id or row["id"] in args.id]
+    if not rows:
+        sys.exit("mutants_run: no fault selected")
+    for row in rows:
+        if not re.fullmatch(r"[A-Z]\d+", row["id"]) or \
+                not re.fullmatch(r"([\w.]+\.)?a_\w+(,([\w.]+\.)?a_\w+)*", row["assertion"]):
+            sys.exit(f"mutants_run: {row['id']} needs a numbered id and an assertion label")
+        if not re.fullmatch(r"([a-z][a-z0-9_]*|eng_tb:[a-z_]+)(@\d+_\d+_\d+)?", row["test"]):
+            sys.exit(f"mutants_run: {row['id']} names no test")
+        row["waiver"] = ""
+        shutil.rmtree(os.path.join(args.build, row["id"]), ignore_errors=True)
+    os.makedirs(args.build, exist_ok=True)
+    args.keep = True
+
+    results = campaign(rows, args)
+
+    print()
+    missed = 0
+    for row in rows:
+        result, reason = results[row["id"]]
+        caught, detail = False, f"{result} ({reason})"
+        if result == "KILLED":
+            caught, detail = fault_check(row, args)
+        missed += not caught
+        print(f"{row['id']}\t{'CAUGHT' if caught else 'NOT-CAUGHT'}\t{row['file']}:{row['line']}\t"
+              f"{row['test']}\t{row['assertion']}\t{detail}", flush=True)
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"checker faults: {len(rows) - missed} caught of {len(rows)} rows; "
+          f"CPU {(usage.ru_utime + usage.ru_stime) / 60:.1f} min")
+    return 1 if missed else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
     parser.add_argument("--table", default=TABLE)
@@ -790,12 +886,15 @@ def main():
     parser.add_argument("--direct", action="store_true", help="build every row in its own copy")
     parser.add_argument("--keep", action="store_true", help="keep the builds of single rows")
     parser.add_argument("--prove", action="store_true", help="run the equivalence proofs only")
+    parser.add_argument("--faults", metavar="TABLE", help="run a table of planted checker faults")
     args = parser.parse_args()
     args.build = os.path.abspath(args.build)
     for folder in ("rtl", "dv"):
         source = os.path.join(ROOT, folder)
         if os.path.commonpath([args.build, source]) == source:
             sys.exit(f"mutants_run: the build folder must lie outside {folder}/")
+    if args.faults:
+        sys.exit(planted(args))
 
     table = read_table(args.table)
     waived = [row for row in table if row["waiver"].strip() and not equivalent(row)]

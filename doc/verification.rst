@@ -1145,6 +1145,7 @@ the OpenROAD flow:
   takes the line, branch and cover-point data of ``make test`` instead of
   building the benches twice.
 - ``make mutant-proofs``, the equivalence proofs of the mutant table.
+- ``make checker-faults``, the planted faults of the checker assertions.
 - ``make synth``, ``make pnr`` and ``make gates`` in the OpenROAD flow.
 
 Known gaps

@@ -73,6 +73,7 @@ make test-long # full-length runs of the target figures and the further sizes an
 make coverage-check  # line, branch and cover-point coverage of the make test runs, against the exclusions
 make coverage  # adds toggle coverage of the top's ports and interconnect (outside CI)
 make mutants   # the one-line faults of dv/mutants/mutants.tsv, each on a copy of the RTL
+make checker-faults  # a planted fault per checker assertion, each must trip exactly its assertions (outside CI)
 make synth     # full default build through the OpenROAD flow's synthesis, timed at WC (outside CI)
 make model     # rumur models of the update protocol at the package's stage numbers
 make pnr UNIT=<module>  # one unit through the OpenROAD flow at WC and BC, with its report (outside CI)
@@ -286,13 +287,17 @@ machine.
   overflow compares (design review row 27), and the engine reduces the
   overflow match and free vectors before its response register, but the
   overflow array has been laid out at no size.
-- Some new checker assertions have not been seen to fail on a planted
-  fault: the table checker's mask assertion and the engine checker's
-  spilled-rule descriptor assertion, the engine checker's path-length copy
-  and sync-row answer, and the overflow checker's write mask and entry load.
-  The register unit's two new rules were shown failing in its formal
-  harness only. The FIFO checkers are bound in the parents of the three
-  FIFOs, so a new FIFO instance gets no checker until it is bound.
+- 162 of the 215 checker assertions have been shown failing, each on its
+  own planted fault (make checker-faults, 147 rows, 48.6 CPU-minutes, run
+  on the RTL before the overflow's s17 register and the engine's response
+  change and not run again since). The other 53 have no row. Four of them
+  cannot fail under the current stimulus, because the test CPU holds bready
+  and rready high until its response arrives: the register unit's and the
+  port checker's write and read response holds. Fifteen await faults in the
+  overflow array and mask and hash. 34 of the planted faults pass the
+  testbench and are seen by the checkers only. The FIFO checkers are bound
+  in the parents of the three FIFOs, so a new FIFO instance gets no checker
+  until it is bound.
 - An extension chain cannot end exactly at byte 128 behind Ethernet framing,
   because every header starts at an offset of 2 modulo 4. The tests cover
   chains whose last needed byte is 119, 123 and 127.

@@ -1175,13 +1175,24 @@ Known gaps
   ahead) but cannot require 29 or 30. In its runs every result, stalled or
   not, came in the cycle such a queue gives, and every header with the sink
   ready took 28 cycles.
-- The interface specification fixes the flip of a commit only between two
-  header acceptances. It gives neither the cycles from the CMD_PUSH handshake
-  to the flip nor the cycle in which a STATE read samples G. commit_exact
-  therefore takes each flip from the generation bits of the results, which
-  leaves exactly one epoch for every header, and checks the flip against the
-  port window and the STATE reads. A design that flipped later than needed,
-  but before the commit's status, would still pass.
+- The interface specification puts the flip of a commit after its push is
+  performed and before its status is pushed, and gives no count of cycles
+  in between. commit_exact takes each flip from the generation bits of the
+  results, which leaves exactly one epoch for every header, and checks it
+  against that window and the STATE reads. It accepts the G of any epoch
+  within a STATE read's span, not only that of the cycle after the read
+  address handshake, and a design that flipped later than needed, but
+  before the commit's status, would still pass.
+- Some outcomes of the specification's "When requests meet" section are not
+  driven by any test: a KICK_BOUND write while an insert runs or is taken in
+  the write's cycles, the edges of the EXC_ACTION window, OCCUPANCY reads
+  during a cuckoo move or a running command, TABLE_DESC reads during a set
+  tuple, and a reset in every cycle of an access (register_meet asserts it at
+  chosen points only). The IRQ_PENDING and STATUS_POP collision sweeps check
+  that one boundary exists, not where it sits against the write handshake.
+  The reference model accepts OK or SPILLED for any table insert whatever
+  KICK_BOUND was, and only register_meet decides the bound's effect, from a
+  directed row layout.
 - Counts are deposited only into the counters that exist at every size (the
   packet, miss and class counters, the match counters of tables 0 to 3 and of
   the overflow array, and the spill counters of tables 0 to 3). The spill

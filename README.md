@@ -265,14 +265,14 @@ machine.
   header accepted with the sink ready has at most 28 results ahead, so its
   result is valid after 28 cycles. The interface specification does not
   require the queue to be that fast, so the tests require 30, not 28.
-- The interface specification fixes the flip of a commit only between two
-  header acceptances, not in cycles from the CMD_PUSH handshake, nor the
-  cycle in which a STATE read samples G. commit_exact therefore takes each
-  flip from the results' generation bits and checks it against the window
-  from the handshake to the status and against the STATE reads. A design
-  that flipped later than needed, but before the status, would pass. With
-  the engine idle the first header of the new generation was accepted 4
-  cycles after the handshake.
+- The interface specification puts the flip of a commit after its push and
+  before its status, with no cycle count, so commit_exact takes each flip
+  from the results' generation bits and checks it against that window and
+  the STATE reads. A design that flipped later than needed, but before the
+  status, would pass. With the engine idle the first header of the new
+  generation was accepted 4 cycles after the handshake. Some other outcomes
+  of the specification's "When requests meet" section are not driven by a
+  test; doc/verification.rst lists them under Known gaps.
 - A commit makes one sync probe per dirty row and each waits for the probe
   slot of 256 cycles, so under full traffic a commit with every row dirty
   takes about ROWS_PER_WAY x 256 cycles (about 33,000 at 128 rows), during

@@ -1038,31 +1038,33 @@ Deliberate test bug in the copy                Seen
 =============================================  ==================================
 Result bit 29, the top bit of the priority     random_lookup (seeds 1 and 2),
 field, stuck at zero at the output port        commit_midflight and latency
-                                               failed (priority 0 for 32768),
-                                               and the other ten runs passed
-Result bit 13, the top bit of the rule         not yet seen: its copy was still
-index, stuck at zero at the output port        being built when this was written
+                                               failed, and the other ten runs
+                                               passed
+Result bit 13, the top bit of the rule         not yet seen on the current
+index, stuck at zero at the output port        netlist: its copy was still being
+                                               built when this was written
 =============================================  ==================================
 
-The last ``make BUILD=build_gates gates`` passed every step. It ran on the
-RTL before each tuple table registered its own masked key and forward flags
-(row 24 of the design review), and has not been run on the current RTL. The
-machine was shared with a layout run, so the minutes are longer than on an
-idle one.
+The last ``make gates`` passed every step. It ran on the RTL after the
+overflow array took its own s17 key register (row 27 of the design review)
+and before the engine's response change (row 28), and ``gates-faults`` then
+showed the priority fault caught on that netlist (random_lookup on both
+seeds, commit_midflight and latency failed, the other ten runs passed). The
+machine was shared with a layout run and CI, so the minutes are longer than
+on an idle one.
 
 ==============================  ================================================
 Step                            Result
 ==============================  ================================================
-Synthesis (``gates-synth``)     237,073 cells with 176 fakeregfile_128x64
-                                macros, 1,308 CPU-seconds, peak memory 2.97 GB,
-                                21 minutes
-Verilator (``gates-sim``)       all 14 runs passed, 51 minutes to verilate
-                                (2,416 CPU-seconds) at a peak of 5.2 GB, 17 to
-                                compile the C++ on two jobs and one for the runs
+Synthesis (``gates-synth``)     247,959 cells with 176 fakeregfile_128x64
+                                macros, 84,124 um2, 1,119 CPU-seconds, peak
+                                memory 3.01 GB, 18 minutes
+Verilator (``gates-sim``)       all 14 runs passed against the reference model,
+                                from 389 cycles (csr_readback) to 100,280
+                                (throughput)
 Icarus (``gates-reset``)        passed, 48 results checked, ``s_hdr_tready``
-                                high 35 cycles after the release, 3 minutes at
-                                a peak of 2.5 GB
-Whole target                    5,180 CPU-seconds, 93 minutes
+                                high 36 cycles after the release, one cycle
+                                later than before init_done was registered
 ==============================  ================================================
 
 Protocol models

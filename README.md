@@ -212,16 +212,14 @@ machine.
   engine's detailed routing at the default size needs more than 21.7 GB,
   and the tuple table's more than 22 GB, so on this machine they fit only
   at reduced sizes.
-- `make gates` (outside CI, about 90 CPU-minutes) last passed on the RTL
-  before each table registered its masked key and forward flags, and has
-  not been run on the current RTL: 14 top-level runs on the netlist at 4
+- `make gates` (outside CI) passed on the RTL before the engine's response
+  change (design review row 28): 14 top-level runs on the netlist at 4
   tables, 32 rows and 16 entries against the reference model, and the
-  release from reset from X in Icarus with 48 results checked. The random
-  rules of the top-level tests now draw priorities and rule indices over
-  their full widths. On that netlist `make gates-faults` showed the top
-  priority bit held at zero failing random_lookup, commit_midflight and
-  latency; the copy with the top rule-index bit held at zero had not
-  finished building, so that fault has not been shown caught.
+  release from reset from X in Icarus with 48 results checked. On that
+  netlist `make gates-faults` showed the top priority bit held at zero
+  failing random_lookup, commit_midflight and latency. The copy with the top
+  rule-index bit held at zero was still being built when this was written,
+  so that fault has not been shown caught on any netlist yet.
 - `make test-long` is outside CI because of its CPU time. The fill,
   insert-rate and full 200,000-header campaign figures above are from the
   last full run of `make test-long` (78 CPU-minutes), made with the table

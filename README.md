@@ -175,20 +175,22 @@ their broadcast across the block.
 | chn_mask_hash | 4 tables | +367.3 after global routing | no violation after global routing | not finished | 19,906 | met through global routing; detailed routing was stopped in its first iteration to free the machine for the tuple table |
 | chn_tuple_table | default, 44 macros in a fixed grid | +89.1 after clock-tree repair, -202.9 after repair at global routing | +0.02 after clock-tree repair | not routed | 19,696 | missed after global routing; detailed routing was killed for memory at 22 GB and 30 %; the RTL has changed since (design review row 25) |
 | chn_update_engine | default, 10% utilization for its 9,085 pins | +2.56 after global routing | no violation after global routing | not routed | 54,569 | met through global routing without overflow; detailed routing was killed for memory at 21.7 GB in its first iteration |
+| chn_update_engine | 4 tables, 16 overflow entries, 15% utilization | +262.6 after global routing | no violation after global routing | in routing | 29,380 | met through global routing without overflow on the current RTL; detailed routing was in its second iteration (8,294 violations left) when this was written |
 
 The chn_admission and chn_result rows are from the RTL before the tuple
-table change of design review row 24, which does not touch them. Since these
+table change of design review row 24, which does not touch them. Since those
 layouts, admission, the resolver and the result unit have changed only in
-enables, names of widths and the registered init_done, the overflow array
-has taken its own s17 key register (row 27) and the engine reduces the
-overflow vectors before its response register (row 28). The engine row is
-from the RTL before that change. The key extractor, the command and status
-unit and the overflow array (at 16 entries) have not been laid out to the
-end. A key extractor run on the current extractor RTL met setup after
-global routing (+389.5 ps) with no hold violation at 41.5k cells, and its
-detailed routing did not finish: it was stopped once for memory and once,
-in its second iteration with 11,538 violations left, by a shutdown of the
-machine.
+enables, width names and the registered init_done, the overflow array has
+taken its own s17 key register (row 27) and the engine reduces the overflow
+vectors before its response register (row 28). The engine's default-size
+row is from the RTL before that change, and its 4-table row from the
+current RTL. The key extractor, the command and status unit and the
+overflow array (at 16 entries) have not been laid out to the end. A key
+extractor run, on RTL that differs from the current one only in a comment
+and a width cast, met setup after global routing (+389.5 ps) with no hold
+violation at 41.5k cells. Its detailed routing did not finish: it was
+stopped once for memory and once, in its second iteration with 11,538
+violations left, by a shutdown of the machine.
 
 ## Known issues
 

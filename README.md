@@ -227,8 +227,9 @@ violations left, by a shutdown of the machine.
   last full run of `make test-long` (78 CPU-minutes), made with the table
   write register, before the full-width rule draws, the tuple table's key
   registers and split result register, the engine's overflow write
-  registers and the new checker references, and with benches built without
-  coverage. They predate the current RTL.
+  registers, the new checker references, the changes of design review rows
+  27 and 28 and the stronger top-level checks, and with benches built
+  without coverage. They predate the current RTL and testbench.
 - The coverage figures above are from `make coverage` on the current RTL,
   which runs the simulations of `make test` with line, branch and
   cover-point data and adds the toggle bench. The toggle bench starts every

@@ -222,6 +222,11 @@ violations left, by a shutdown of the machine.
   failing random_lookup, commit_midflight and latency. The copy with the top
   rule-index bit held at zero was still being built when this was written,
   so that fault has not been shown caught on any netlist yet.
+- The last clean-clone CI run took 97.2 CPU-minutes, within the budget of
+  100 by less than 3 minutes. It ran beside a layout, a gate-level build and
+  the checker-fault runs on 8 cores, and the run before this round's new
+  checks took 89.2 under similar load, so a further test needs time taken
+  from elsewhere.
 - `make test-long` is outside CI because of its CPU time. The fill,
   insert-rate and full 200,000-header campaign figures above are from the
   last full run of `make test-long` (78 CPU-minutes), made with the table

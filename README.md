@@ -294,9 +294,14 @@ violations left, by a shutdown of the machine.
   overflow match and free vectors before its response register, but the
   overflow array has been laid out at no size.
 - 162 of the 215 checker assertions have been shown failing, each on its
-  own planted fault (make checker-faults, 147 rows, 48.6 CPU-minutes, run
-  on the RTL before the overflow's s17 register and the engine's response
-  change and not run again since). The other 53 have no row. Four of them
+  own planted fault (make checker-faults, 147 rows). On the current RTL and
+  testbench 146 rows are caught (49.9 CPU-minutes) and make checker-faults
+  fails on F143: its fault in the table's write merge still fails
+  a_read_returns_new_row, a_read_old_or_new and a_read_other_write_unchanged
+  first, but no longer a_key_compare_is_read and a_slot_hit_is_read in the
+  same cycle, since elephant_kicks now draws other rule indices. The row was
+  caught on the RTL before this round's changes. The other 53 assertions
+  have no row. Four of them
   cannot fail under the current stimulus, because the test CPU holds bready
   and rready high until its response arrives: the register unit's and the
   port checker's write and read response holds. Fifteen await faults in the

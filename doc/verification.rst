@@ -48,9 +48,12 @@ every failing run with ``+verilator+error+limit+10000``. That run lists every
 assertion of the cycle and shows whether the testbench alone fails too, first
 or later, or passes ("no verdict" where the limit was reached first). Where a
 row names several assertions, they check the same event and we found no
-one-line fault that separates them. The last run caught all 147 rows in 48.6
-CPU-minutes, one build at a time (JOBS=1), and showed 162 of the 215
-assertions failing.
+one-line fault that separates them. A run on the RTL before the overflow's s17
+register (design review row 27) caught all 147 rows in 48.6 CPU-minutes, one
+build at a time (JOBS=1), and showed 162 of the 215 assertions failing. The
+last run, on the current RTL and testbench, caught 146 in 49.9 CPU-minutes.
+F143 failed three of its five assertions first, and the other two no longer
+in the same cycle, since elephant_kicks draws other rule indices now.
 
 ==== ======================================= ======================== =========== ==============================
 Row  Deliberate test bug                     Test                     Testbench   Assertions that failed first

@@ -145,7 +145,10 @@ checks are excluded before the reset tree is buffered.
 | top level (reset, forward unit, meta delay) | 3,051 | 951 | 0 | 542 |
 | total | 728,423 | 105,822 | 704 | 293,809 |
 
-Worst setup slack +430.9 ps (no negative slack), from the overflow's s18
+These figures are from the RTL before design review rows 27 and 28 and the
+registered init_done, which add about 310 and remove about 114 flops, and
+make synth has not been run on the current RTL. Worst setup slack +430.9 ps
+(no negative slack), from the overflow's s18
 entry-hit register into the first level of its best-hit tree. The run took
 62 CPU-minutes at a peak of 8.5 GB. A tuple table holds 1,562 flops: its
 write register, the write enables per macro column, the row-match flags per

@@ -1043,16 +1043,15 @@ Result bit 29, the top bit of the priority     random_lookup (seeds 1 and 2),
 field, stuck at zero at the output port        commit_midflight and latency
                                                failed, and the other ten runs
                                                passed
-Result bit 13, the top bit of the rule         not yet seen on the current
-index, stuck at zero at the output port        netlist: its copy was still being
-                                               built when this was written
+Result bit 13, the top bit of the rule         the same four runs failed (rule
+index, stuck at zero at the output port        1 for 8193), and the other ten
+                                               runs passed
 =============================================  ==================================
 
 The last ``make gates`` passed every step. It ran on the RTL after the
 overflow array took its own s17 key register (row 27 of the design review)
-and before the engine's response change (row 28), and ``gates-faults`` then
-showed the priority fault caught on that netlist (random_lookup on both
-seeds, commit_midflight and latency failed, the other ten runs passed). The
+and before the engine's response change (row 28), and ``gates-faults``
+passed on that netlist with both faults caught. The
 machine was shared with a layout run and CI, so the minutes are longer than
 on an idle one.
 

@@ -221,10 +221,11 @@ violations left, by a shutdown of the machine.
   change (design review row 28): 14 top-level runs on the netlist at 4
   tables, 32 rows and 16 entries against the reference model, and the
   release from reset from X in Icarus with 48 results checked. On that
-  netlist `make gates-faults` showed the top priority bit held at zero
-  failing random_lookup, commit_midflight and latency. The copy with the top
-  rule-index bit held at zero was still being built when this was written,
-  so that fault has not been shown caught on any netlist yet.
+  netlist `make gates-faults` passed: the top priority bit and the top
+  rule-index bit, each held at zero in its own copy, failed random_lookup
+  (both seeds), commit_midflight and latency, and the other ten runs passed
+  on both copies. Only those four runs use priorities from 32,768 and rule
+  indices from 8,192.
 - The last clean-clone CI run took 97.2 CPU-minutes, within the budget of
   100 by less than 3 minutes. It ran beside a layout, a gate-level build and
   the checker-fault runs on 8 cores, and the run before this round's new

@@ -372,7 +372,8 @@ write, such as a pending bit cleared or a command pushed.
 ======  ===============  ======  ===========  ===================================================
 Offset  Name             Access  Reset        Content
 ======  ===============  ======  ===========  ===================================================
-0x000   ID               RO      0x43484E01   block identifier
+0x000   ID               RO      0x43484E10   [31:8] "CHN" in ASCII, [7:4] major and [3:0] minor
+                                              version (1.0)
 0x004   PARAMS           RO      build        [7:0] NUM_TABLES, [15:8] log2 ROWS_PER_WAY,
                                               [23:16] OVERFLOW_ENTRIES, [31:24] pipeline depth
 0x008   STATE            RO      0            [0] initialization done, [1] generation G,

@@ -50,9 +50,15 @@
 
 /* RESET VALUES */
 /* Registers not listed here reset to zero, except PARAMS, which reads the build. */
-#define CHN_ACL_ID_VALUE 0x43484E01u
+#define CHN_ACL_ID_VALUE 0x43484E10u
 #define CHN_ACL_KICK_BOUND_RESET 0x80u
 #define CHN_ACL_EXC_ACTION_RESET 0x0EA8u
+
+/* ID */
+#define CHN_ACL_ID_VERSION_MAJOR_SHIFT 4u
+#define CHN_ACL_ID_VERSION_MAJOR_MASK 0x000000F0u
+#define CHN_ACL_ID_VERSION_MINOR_SHIFT 0u
+#define CHN_ACL_ID_VERSION_MINOR_MASK 0x0000000Fu
 
 /* PARAMS */
 #define CHN_ACL_PARAMS_NUM_TABLES_SHIFT 0u

@@ -395,7 +395,13 @@ package chn_acl_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned CSR_ADDR_W = 12;
   localparam int unsigned CSR_DATA_W = 32;
-  localparam logic [31:0] CHN_ID = 32'h4348_4E01;
+  typedef struct packed {
+    logic [23:0] tag;            // [31:8] "CHN"
+    logic [3:0]  version_major;  // [7:4]
+    logic [3:0]  version_minor;  // [3:0]
+  } chn_id_reg_t;
+
+  localparam chn_id_reg_t CHN_ID = '{tag: 24'h43_484E, version_major: 4'd1, version_minor: 4'd0};
   localparam int unsigned KEY_WORDS = (KEY_W + CSR_DATA_W - 1) / CSR_DATA_W;
 
   localparam logic [CSR_ADDR_W-1:0] REG_ID = 12'h000;

@@ -54,6 +54,7 @@ module chn_regs_dump;
     return (word_t'(1) << width) - 1;
   endfunction
 
+  chn_id_reg_t id;
   chn_params_reg_t params;
   chn_state_reg_t state;
   chn_status_reg_t status;
@@ -112,6 +113,10 @@ module chn_regs_dump;
     show("ID_VALUE", word_t'(CHN_ID));
     `SHOW_CONSTANT(KICK_BOUND_RESET)
     `SHOW_CONSTANT(EXC_ACTION_RESET)
+
+    // ID
+    `SHOW_FIELD(id, version_major, '1, "ID_VERSION_MAJOR")
+    `SHOW_FIELD(id, version_minor, '1, "ID_VERSION_MINOR")
 
     // PARAMS
     `SHOW_FIELD(params, num_tables, '1, "PARAMS_NUM_TABLES")

@@ -46,7 +46,7 @@ module chn_gates_reset_tb
   localparam logic [CSR_ADDR_W-1:0] REG_MISS_COUNT = 12'h208;
   localparam logic [CSR_ADDR_W-1:0] REG_OCCUPANCY = 12'h300;
 
-  localparam logic [CSR_DATA_W-1:0] ID_VALUE = 32'h43484E01;
+  localparam logic [CSR_DATA_W-1:0] ID_VALUE = 32'h43484E10;
   localparam logic [CSR_DATA_W-1:0] KICK_BOUND_RESET = 32'd128;
   localparam logic [CSR_DATA_W-1:0] EXC_ACTION_RESET = 32'h0EA8;
   localparam logic [1:0] RESP_OKAY = 2'b00;

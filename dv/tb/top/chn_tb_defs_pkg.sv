@@ -43,7 +43,7 @@ package chn_tb_defs_pkg;
   localparam int unsigned SLOTS_PER_ROW = 4;
   localparam int unsigned WAYS = 2;
   localparam int unsigned OVERFLOW_SOURCE = 16;
-  localparam logic [31:0] ID_VALUE = 32'h4348_4E01;
+  localparam logic [31:0] ID_VALUE = 32'h4348_4E10;
   localparam logic [31:0] EXC_ACTION_RESET = 32'h0000_0EA8;
   localparam int unsigned KICK_BOUND_RESET = 128;
 

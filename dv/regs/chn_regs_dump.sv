@@ -115,6 +115,7 @@ module chn_regs_dump;
     `SHOW_CONSTANT(EXC_ACTION_RESET)
 
     // ID
+    `SHOW_FIELD(id, tag, '1, "ID_TAG")
     `SHOW_FIELD(id, version_major, '1, "ID_VERSION_MAJOR")
     `SHOW_FIELD(id, version_minor, '1, "ID_VERSION_MINOR")
 

@@ -1087,7 +1087,7 @@ bugs, applied only to copies of the RTL by ``scripts/mutants_run.py``. Each row
 names the one test expected to catch it, which the runner builds at the
 smallest size that test allows, with the C++ at -O0 and cached by ccache.
 ``make mutants`` runs every row. It fails on a survivor that is not waived in
-the table, and when more than one row in twenty is waived. A waiver gives its
+the table, and when more than two rows are waived. A waiver gives its
 reason in the table. The one waived row, M53, steps the kick walk's random
 generator on the cycles between victim choices instead of at them. The
 interface specification asks only for a random walk that can miss a path, and

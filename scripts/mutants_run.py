@@ -23,7 +23,7 @@ baseline fails cannot judge a mutant, so its rows are reported BASELINE-FAIL.
 
 The exit status is non-zero when a row that is not waived survived, when a
 row could not be judged (NO-BUILD, LINE-GONE, TIME-OUT, BASELINE-FAIL) or
-when more than one row in twenty is waived. A waiver that starts with
+when more than two rows are waived. A waiver that starts with
 "equivalent:" stands for an equivalence proof, which does not count as a
 waiver. --prove runs those proofs instead of the tests: an eqy script
 (dv/mutants/<id>.eqy) or a miter description (dv/mutants/<id>.miter), which
@@ -56,7 +56,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 COLUMNS = ["id", "file", "line", "unit", "class", "operator", "old", "new", "test", "waiver"]
 FAULT_COLUMNS = ["id", "file", "line", "old", "new", "test", "assertion"]
-WAIVED_PER_ROWS = 20
+MAX_WAIVED = 2
 
 EXT_SOURCES = [
     "rtl/chn_acl_pkg.sv", "rtl/chn_ext_pkg.sv", "rtl/chn_ext_ip_header.sv",
@@ -898,7 +898,7 @@ def main():
 
     table = read_table(args.table)
     waived = [row for row in table if row["waiver"].strip() and not equivalent(row)]
-    max_waived = len(table) // WAIVED_PER_ROWS
+    max_waived = MAX_WAIVED
     for row in table:
         if equivalent(row) and not proof_file(row):
             sys.exit(f"mutants_run: {row['id']} claims equivalence without {row['id']}.eqy "

@@ -49,11 +49,15 @@ assertion of the cycle and shows whether the testbench alone fails too, first
 or later, or passes ("no verdict" where the limit was reached first). Where a
 row names several assertions, they check the same event and we found no
 one-line fault that separates them. A run on the RTL before the overflow's s17
-register (design review row 27) caught all 147 rows in 48.6 CPU-minutes, one
-build at a time (JOBS=1), and showed 162 of the 215 assertions failing. The
-last run, on the current RTL and testbench, caught 146 in 49.9 CPU-minutes.
-F143 failed three of its five assertions first, and the other two no longer
-in the same cycle, since elephant_kicks draws other rule indices now.
+register (design review row 27) caught all of the first 147 rows in 48.6
+CPU-minutes, one build at a time (JOBS=1). On the current RTL and testbench
+those 147 rows gave 146 caught in 49.9 CPU-minutes: F143 failed three of its
+five assertions first, and the other two no longer in the same cycle, since
+elephant_kicks draws other rule indices now. Rows F148 to F190 were run on the
+current RTL with the runner's subset option, and 42 of them were caught. F190
+was not: the status FIFO's first pop under its fault comes at level 2, so
+``a_sts_level`` and the level range assertions do not fail with the others.
+The table shows 208 of the 215 assertions failing.
 
 ==== ======================================= ======================== =========== ==============================
 Row  Deliberate test bug                     Test                     Testbench   Assertions that failed first
@@ -362,51 +366,125 @@ F146 Command ready in the status step        engine insert            fails late
      (chn_update_engine.sv)
 F147 Drain never ends                        engine commit            no verdict  a_no_sync_in_drain
      (chn_update_engine.sv)                                                       a_drain_length
+F148 Header takes the probe flag of a        random_lookup            fails later a_header_or_probe (overflow)
+     waiting probe (chn_mask_hash.sv)
+F149 s17 header flag set for probes          random_lookup            fails later a_header_probe_exclusive_s17
+     (chn_mask_hash.sv)
+F150 s19 header flag set for probes          random_lookup            fails later a_header_probe_exclusive_s19 (mask and hash)
+     (chn_mask_hash.sv)                                                           a_header_probe_exclusive_s19 (table)
+F151 Probe ready ignores the header slot     random_lookup            no verdict  a_probe_ready_without_header
+     (chn_mask_hash.sv)
+F152 Probe flag dropped at s16               random_lookup            no verdict  a_probe_accepted
+     (chn_mask_hash.sv)
+F153 s17 slot register held while the slot   random_lookup            fails later a_probe_not_invented
+     is empty (chn_mask_hash.sv)
+F154 Key register loaded only for headers    random_lookup            fails later a_key_of_slot
+     (chn_mask_hash.sv)
+F155 Mask register computed from the old     random_lookup            fails later a_mask_of_desc
+     descriptor (chn_mask_hash.sv)
+F156 Row sign-extended to the table port     random_lookup            no verdict  a_row_in_range
+     (chn_mask_hash.sv)                                                           a_row_of_key
+F157 Best-hit tree keeps the worse leaf      random_lookup            fails later a_best_hit
+     (chn_overflow.sv)
+F158 Leaf priority kept on a miss            random_lookup            passes      a_miss_fields_zero
+     (chn_overflow.sv)                                                            a_best_hit
+F159 Probes make overflow hits               random_lookup            passes      a_probe_no_hit
+     (chn_overflow.sv)
+F160 Probe match ignores the key             random_lookup            fails later a_probe_match
+     (chn_overflow.sv)
+F161 IHL check applied to IPv6               extractor                fails first a_bad_ihl_ipv4
+     (chn_ext_ip_header.sv)
+F162 IHL check removed                       extractor                fails later a_offset_floor
+     (chn_ext_ip_header.sv)
+F163 Non-IP frames classed as fragments      extractor                fails first a_fragment_family
+     (chn_ext_ip_header.sv)
+F164 Bad version classed as not IP           extractor                fails first a_not_ip_fields
+     (chn_ext_ip_header.sv)
+F165 Non-IP frames keep the addresses        extractor                fails first a_no_family_fields_zero
+     (chn_ext_ip_header.sv)
+F166 Family kept only at KEEP_FAMILY         extractor                fails first a_clean_is_ip
+     (chn_key_extract.sv)                                                         a_no_family_fields_zero
+F167 IPv4 source address in the low bits     extractor                fails first a_ipv4_addr_low_zero
+     (chn_ext_ip_header.sv)
+F168 ICMP type and code read as ports        extractor                fails first a_icmp_high_zero
+     (chn_ext_walk_step.sv)
+F169 Other upper layers read as ports        extractor                fails first a_other_protocol_l4_zero
+     (chn_ext_walk_step.sv)
+F170 Walk continues into IPv4 fragments      extractor                fails later a_stage_l4_late
+     (chn_ext_walk_step.sv)
+F171 Fourth extension header loaded as ports extractor                fails first a_exception_l4_zero
+     (chn_ext_walk_step.sv)
+F172 Short upper layer classed as chain past extractor                fails first a_chain_past_ipv6
+     (chn_ext_walk_step.sv)
+F173 VLAN tag counted as two bytes           extractor                fails later a_offset_phase
+     (chn_ext_ip_header.sv)
+F174 IPv6 walk starts 40 bytes late          extractor                fails later a_walk1_offset_ceiling
+     (chn_ext_ip_header.sv)
+F175 Length field not compared with the room extractor                fails later a_end_within_frame
+     (chn_ext_ip_header.sv)
+F176 Non-IP frames get family code 3         extractor                no verdict  a_stage_family
+     (chn_ext_ip_header.sv)
+F177 Clean headers keep only the addresses   extractor                fails later a_stage_clean_keep
+     (chn_ext_ip_header.sv)
+F178 s1 valid also set by the s2 valid       random_lookup            fails later a_latency_backward
+     (chn_key_extract.sv)
+F179 tready from the bubble term alone       random_lookup            fails later a_ready_reset (admission)
+     (chn_admission.sv)                                                           a_ready_low_in_reset
+F180 Credit count resets to all ones         random_lookup            no verdict  a_credit_range
+     (chn_admission.sv)
+F181 Bubble held for two counter values      commit_midflight         passes      a_bubble_probe
+     (chn_admission.sv)                                                           a_bubble_spacing
+F182 FIFO read pointer not wrapped at DEPTH  random_lookup            fails later a_read_ptr_range (result queue)
+     (chn_fifo.sv)
+F183 FIFO level drops by two on a pop        random_lookup            fails later a_level (command FIFO)
+     (chn_fifo.sv)                                                                a_level_range (command FIFO)
+                                                                                  a_empty (command FIFO)
+                                                                                  a_write_ptr (command FIFO)
+                                                                                  a_cmd_level
+                                                                                  a_cmd_level_step
+F184 Result queue one word short of the      latency                  fails later a_queue_no_overflow
+     credits (chn_result.sv)                                                      a_no_full_push (result queue)
+F185 tvalid held after the last result       random_lookup            fails first a_result_formed
+     (chn_result.sv)                                                              a_result_held (result)
+                                                                                  a_result_in_order
+                                                                                  a_result_word
+F186 Table reinitializes on a sync write     random_lookup            fails later a_init_done_never_falls
+     (chn_tuple_table.sv)
+F187 Engine probe valid set in reset         random_lookup            passes      a_lookup_after_init
+     (chn_update_engine.sv)
+F188 Kick bound read from the register, not  random_lookup            passes      a_kick_count_rises
+     sampled at the start (chn_eng_kick.sv)
+F189 Set tuple also counts a fill            engine set_tuple         fails later a_set_tuple_decode_settled
+     (chn_update_engine.sv)
+F190 A FIFO of 16 or more words drops its    random_lookup            fails later a_sts_level_step
+     level by two on a pop (chn_fifo.sv)                                          a_level (status FIFO)
+                                                                                  a_write_ptr (status FIFO)
 ==== ======================================= ======================== =========== ==============================
 
-The other 53 assertions have no row:
+Seven assertions have no caught row:
 
 - ``a_bvalid_held`` and ``a_rvalid_held`` of the CSR checker and
   ``a_write_response_held`` and ``a_read_response_held`` of the port checker
   cannot fail in any current test, because the testbench CPU raises bready and
   rready with its request and keeps them high until the response.
-- The mask and hash checker's assertions other than
-  ``a_extractor_sends_no_probe``, ``a_probe_held_until_ready`` and
-  ``a_probe_row_in_range``, the overflow checker's ``a_best_hit``,
-  ``a_probe_match``, ``a_miss_fields_zero``, ``a_probe_no_hit`` and
-  ``a_header_or_probe``, and the table checker's
-  ``a_header_probe_exclusive_s19`` need a fault in ``rtl/chn_mask_hash.sv`` or
-  ``rtl/chn_overflow.sv`` and have none yet (15 assertions).
-- 17 key and walk assertions of the extractor checker have no fault yet:
-  ``a_clean_is_ip``, ``a_exception_l4_zero``, ``a_no_family_fields_zero``,
-  ``a_not_ip_fields``, ``a_bad_ihl_ipv4``, ``a_fragment_family``,
-  ``a_chain_past_ipv6``, ``a_ipv4_addr_low_zero``, ``a_icmp_high_zero``,
-  ``a_other_protocol_l4_zero``, ``a_offset_phase``, ``a_offset_floor``,
-  ``a_stage_family``, ``a_stage_clean_keep``, ``a_stage_l4_late``,
-  ``a_end_within_frame`` and ``a_walk1_offset_ceiling``.
-- Some can fail only together with or after another assertion:
-  ``a_cmd_level``, ``a_sts_level`` and the FIFO checker's ``a_level_range``
-  after ``a_level``, the admission checker's ``a_credit_range`` after
-  ``a_credit_no_overrun``, ``a_bubble_spacing`` after ``a_bubble_probe`` or
-  ``a_bubble_counter``, ``a_lookup_after_init`` after ``a_ready_init`` or
-  ``a_no_command_before_init``, and ``a_queue_no_overflow`` and
-  ``a_queue_occupancy`` after the credit assertions of admission.
-  ``a_cmd_level_step`` repeats the FIFO level check for the command FIFO, as
-  ``a_sts_level_step`` does in F102, and has no row of its own.
-- We found no one-line fault for the rest. ``a_init_done_never_falls`` needs a
-  new write of the flag, which is set only by reset and at the last
-  initialization row. The admission checker's ``a_ready_reset`` needs both the
-  credit flag and init_done high in reset. A wrong wrap of the read pointer
-  breaks the order of the command and status FIFOs, whose depths are powers of
-  two, before ``a_read_ptr_range`` sees the result queue's pointer leave its
-  range. A shorter path from a write to the next decode, which
-  ``a_set_tuple_decode_settled`` needs, also breaks ``a_step_order``.
-  KICK_BOUND never changes within a walk in the tests, and a fault in the step
-  counter trips ``a_kick_round_counts`` before ``a_kick_count_rises``.
-  ``a_path_push_not_full`` needs a walk of 128 new victims. A result or
-  extractor output without a header (``a_result_formed``,
-  ``a_latency_backward``) carries stale or unloaded data, which the word and
-  field assertions see in the same cycle.
+- ``a_sts_level`` fails only in the cycle of the status FIFO's own ``a_level``,
+  since the checker's model level never passes the depth, and every push and
+  pop is gated on full and empty, so a one-line fault in the shared FIFO
+  reaches the command FIFO first (F190 shows this).
+- ``a_queue_occupancy`` follows from the result queue's ``a_level_range``,
+  since the queue depth is CREDIT_LIMIT - 1 and tvalid counts at most one.
+- ``a_path_push_not_full`` follows from ``a_path_within_steps``,
+  ``a_steps_within_bound`` and ``a_bound_within_max``, which a one-line fault
+  trips first.
+
+Several assertions fail only in the same cycle as another, so their rows name
+both: ``a_row_in_range`` with ``a_row_of_key``, ``a_miss_fields_zero`` with
+``a_best_hit``, ``a_result_formed`` with ``a_result_held``,
+``a_bubble_spacing`` with ``a_bubble_probe`` or ``a_bubble_counter``, and
+``a_clean_is_ip`` with ``a_no_family_fields_zero`` unless every key field is
+zero. ``a_queue_no_overflow`` is the same expression as the result queue's
+``a_no_full_push``. F187 depends on the random start of the probe register,
+so on another seed ``a_probe_row_in_range`` may fail first.
 
 Testbenches
 -----------

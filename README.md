@@ -297,22 +297,19 @@ violations left, by a shutdown of the machine.
   overflow compares (design review row 27), and the engine reduces the
   overflow match and free vectors before its response register, but the
   overflow array has been laid out at no size.
-- 162 of the 215 checker assertions have been shown failing, each on its
-  own planted fault (make checker-faults, 147 rows). On the current RTL and
-  testbench 146 rows are caught (49.9 CPU-minutes) and make checker-faults
-  fails on F143: its fault in the table's write merge still fails
-  a_read_returns_new_row, a_read_old_or_new and a_read_other_write_unchanged
-  first, but no longer a_key_compare_is_read and a_slot_hit_is_read in the
-  same cycle, since elephant_kicks now draws other rule indices. The row was
-  caught on the RTL before this round's changes. The other 53 assertions
-  have no row. Four of them
-  cannot fail under the current stimulus, because the test CPU holds bready
-  and rready high until its response arrives: the register unit's and the
-  port checker's write and read response holds. Fifteen await faults in the
-  overflow array and mask and hash. 34 of the planted faults pass the
-  testbench and are seen by the checkers only. The FIFO checkers are bound
-  in the parents of the three FIFOs, so a new FIFO instance gets no checker
-  until it is bound.
+- 208 of the 215 checker assertions have been shown failing, each on its
+  own planted fault (make checker-faults, 190 rows). make checker-faults
+  fails on two rows. F143, caught on the RTL before this round's changes,
+  now fails three of its five named assertions first, since elephant_kicks
+  draws other rule indices. F190, a FIFO that drops its level by two on a
+  pop, fails its status FIFO assertions first but not ``a_sts_level``, which
+  can fail only in the same cycle as the FIFO's own level check. Four
+  assertions cannot fail under the current stimulus, because the test CPU
+  holds bready and rready high until its response arrives: the register
+  unit's and the port checker's write and read response holds. Two more
+  follow from other assertions and have no row (doc/verification.rst,
+  Checker faults). The FIFO checkers are bound in the parents of the three
+  FIFOs, so a new FIFO instance gets no checker until it is bound.
 - An extension chain cannot end exactly at byte 128 behind Ethernet framing,
   because every header starts at an offset of 2 modulo 4. The tests cover
   chains whose last needed byte is 119, 123 and 127.

@@ -50,14 +50,18 @@ or later, or passes ("no verdict" where the limit was reached first). Where a
 row names several assertions, they check the same event and we found no
 one-line fault that separates them. A run on the RTL before the overflow's s17
 register (design review row 27) caught all of the first 147 rows in 48.6
-CPU-minutes, one build at a time (JOBS=1). On the current RTL and testbench
-those 147 rows gave 146 caught in 49.9 CPU-minutes: F143 failed three of its
-five assertions first, and the other two no longer in the same cycle, since
-elephant_kicks draws other rule indices now. Rows F148 to F190 were run on the
-current RTL with the runner's subset option, and 42 of them were caught. F190
-was not: the status FIFO's first pop under its fault comes at level 2, so
-``a_sts_level`` and the level range assertions do not fail with the others.
-The table shows 208 of the 215 assertions failing.
+CPU-minutes, one build at a time (JOBS=1). The last full run, on the current
+RTL, caught 146 in 49.9 CPU-minutes and missed F143. That fault changes the
+key compare of slot 0 only where the header's key is that of the written entry
+or of the entry in slot 0, and its hit only where the written entry also holds
+the header's generation bit. Of the entry writes only a cuckoo copy sets that
+bit, so the header must read the row in the cycle a copy lands in it.
+elephant_kicks now makes that event on purpose before the elephant's traffic
+starts, and F143, rerun alone on seed 1, was caught. Rows F148 to F190 were
+run on the current RTL with the runner's subset option, and 42 of them were
+caught. F190 was not: the status FIFO's first pop under its fault comes at
+level 2, so ``a_sts_level`` and the level range assertions do not fail with
+the others. The table shows 208 of the 215 assertions failing.
 
 ==== ======================================= ======================== =========== ==============================
 Row  Deliberate test bug                     Test                     Testbench   Assertions that failed first
@@ -353,7 +357,7 @@ F141 tvalid reloaded while stalled           random_lookup            fails late
                                                                                   a_result_held (result)
 F142 Miss results take source 1              random_lookup            fails first a_result_miss_zero
      (chn_result.sv)                                                              a_result_word
-F143 Forward merge also replaces slot 0      elephant_kicks           fails later a_read_other_write_unchanged
+F143 Forward merge also replaces slot 0      elephant_kicks           passes      a_read_other_write_unchanged
      (chn_tuple_table.sv)                                                         a_read_old_or_new
                                                                                   a_read_returns_new_row
                                                                                   a_key_compare_is_read
@@ -628,8 +632,11 @@ insert_rate_target  Tables at 85% load, headers always valid and the sink always
                     an insert not completed as OK or SPILLED, a header rate below
                     595/600, or a backlog that grows from the first to the last quarter
                     of the run, and prints the OK, SPILLED and FULL counts
-elephant_kicks      At 4 tables and 32 rows, one header every cycle for a rule in one of
-                    the two full buckets of a key K. K is inserted, which has to move a
+elephant_kicks      At 4 tables and 32 rows, first a new rule is inserted with a kick
+                    bound of one into two full buckets where only one rule V can move,
+                    under back-to-back headers of V, and V's copy must land outside
+                    slot 0 in a cycle a header reads that row. Then one header every
+                    cycle for a rule in one of the two full buckets of a key K. K is inserted, which has to move a
                     rule of those buckets, and while its status shows that the rule moved
                     was another one, K is taken out, that rule put back and the buckets
                     refilled. Then 24 rounds delete the neighbours of the elephant's rule

@@ -381,10 +381,145 @@ class chn_tb_elephant_test extends chn_tb_update_test;
         kick_attempts, kick_restores, kick_refills);
   endtask
 
+  // COPY UNDER ITS OWN LOOKUP
+  // A fresh rule X goes into two full buckets with a kick bound of one, and only one rule V of
+  // those buckets has room in its other bucket. Every insert of X therefore spills or moves V.
+  // V's headers run back to back, and its copy lands in its other bucket beside the rule in slot
+  // 0 there. The copy carries both of V's generation bits, so the header hits it in the cycle it
+  // lands, unlike a fresh entry.
+  bit copy_watching = 1'b0;
+  key_t copy_value;
+  int copy_slot = -1;
+  bit copy_met_header = 1'b0;
+  longint unsigned collisions_start = 0;
+
+  // Bucket of a masked value in one way, from the H3 columns of the table
+  function int bucket_in_way(key_t value, int unsigned way);
+    logic [7:0] row = '0;
+    for (int unsigned bit_index = 0; bit_index < $clog2(env.rows_per_way); bit_index++) begin
+      row[bit_index] = ^(value & chn_h3_pkg::H3_COLUMN[elephant_table][way][bit_index]);
+    end
+    return int'(way * env.rows_per_way) + int'(row);
+  endfunction
+
+  function int other_bucket(key_t value, int bucket);
+    return bucket_in_way(value, bucket < int'(env.rows_per_way) ? 1 : 0);
+  endfunction
+
+  function bit bucket_full(int bucket);
+    return slots.filled(elephant_table, bucket) == SLOTS_PER_ROW;
+  endfunction
+
+  task copy_watch();
+    chn_acl_pkg::chn_tbl_wr_t write;
+    while (copy_watching) begin
+      @(negedge env.vif.clk);
+      write = chn_tb_top.u_dut.eng_tbl_wr;
+      if (write.en === 1'b1 && !write.sync && write.entry_en &&
+          32'(write.table_id) == elephant_table && write.entry.key == copy_value) begin
+        copy_slot = int'(write.slot);
+        @(negedge env.vif.clk);
+        copy_met_header = chn_tb_top.u_dut.hash_tbl_meta_s19.valid === 1'b1 &&
+            chn_tb_top.u_dut.hash_tbl_row_s19[elephant_table][write.way] == write.row;
+      end
+    end
+  endtask
+
+  task automatic copy_under_lookup(int pair[2]);
+    key_t sources[int];  // full bucket to its one rule with room in the other way
+    bit closed[int];  // full buckets with no rule that has room in the other way
+    key_t residents[$];
+    key_t movable;
+    int unsigned room;
+    bit model_agrees = 1'b1;
+    flow_t key_flow;
+    key_t value;
+    key_t victim;
+    int buckets[2];
+    bit found = 1'b0;
+    bit moved = 1'b0;
+    chn_tb_cmd insert;
+    int unsigned attempts = 0;
+
+    // Candidate buckets, from the slot map, which is exact while no rule of the table has moved
+    for (int bucket = 0; bucket < int'(WAYS * env.rows_per_way); bucket++) begin
+      if (!bucket_full(bucket) || bucket inside {pair}) begin
+        continue;
+      end
+      residents.delete();
+      slots.residents(elephant_table, bucket, residents);
+      room = 0;
+      foreach (residents[index]) begin
+        if (bucket_in_way(residents[index], bucket / int'(env.rows_per_way)) != bucket) begin
+          model_agrees = 1'b0;
+        end
+        if (!bucket_full(other_bucket(residents[index], bucket))) begin
+          room++;
+          movable = residents[index];
+        end
+      end
+      if (room == 0) begin
+        closed[bucket] = 1'b1;
+      end else if (room == 1 && movable != elephant_value &&
+                   flow_of[elephant_table].exists(movable) &&
+                   slots.at[elephant_table].exists(other_bucket(movable, bucket) * SLOTS_PER_ROW)) begin
+        sources[bucket] = movable;
+      end
+    end
+    check(model_agrees, "a rule's status names a bucket that its hash does not give");
+
+    // X with one bucket of each kind
+    for (int unsigned tries = 0; tries < 4096 && !found; tries++) begin
+      key_flow = flows.random_flow();
+      value = value_of(elephant_table, key_flow);
+      buckets = '{bucket_in_way(value, 0), bucket_in_way(value, 1)};
+      foreach (buckets[index]) begin
+        if (!found && sources.exists(buckets[index]) && closed.exists(buckets[1-index])) begin
+          victim = sources[buckets[index]];
+          found = 1'b1;
+        end
+      end
+    end
+    check(found, $sformatf("no fresh rule with buckets in %0d sources and %0d closed buckets",
+                           sources.size(), closed.size()));
+    if (!found) begin
+      return;
+    end
+
+    directed_traffic('{flow_of[elephant_table][victim]}, '{"copy"});
+    set_kick_bound(1);
+    copy_value = victim;
+    copy_watching = 1'b1;
+    fork
+      copy_watch();
+    join_none
+    while (!moved && attempts < 64) begin
+      attempts++;
+      insert = insert_cmd(elephant_table, key_flow);
+      issue(insert);
+      settle();
+      moved = insert.status.code == ST_OK;
+      take_back(insert);
+    end
+    stop_traffic();
+    drain();
+    copy_watching = 1'b0;
+    set_kick_bound(KICK_BOUND_RESET);
+    commit_now();
+    $display(
+        "elephant_kicks: insert %0d of X moved V, V's copy landed in slot %0d of bucket %0d, read by a header of V in that cycle %0d (figure)",
+        attempts, copy_slot, other_bucket(victim, slots.bucket_of(slots.slot_of(insert.status))),
+        copy_met_header);
+    check(moved && slots.last_moved && slots.last_victim == victim, $sformatf(
+          "X did not move V in %0d inserts (%s)", attempts, code_name(insert.status.code)));
+    check(copy_met_header && copy_slot > 0, $sformatf(
+          "V's copy in slot %0d was not read by a header of V in the cycle it landed", copy_slot));
+  endtask
+
   // COLLISION CHECK
   function void check_collisions();
     longint unsigned collisions;
-    collisions = chn_tb_top.u_dut.u_write_forward_checker.lookup_collisions;
+    collisions = chn_tb_top.u_dut.u_write_forward_checker.lookup_collisions - collisions_start;
     $display("elephant_kicks: %0d lookup reads met an engine write of the same row (figure)",
              collisions);
     check(row_writes + sync_row_writes != 0, "no engine write met a row the elephant reads");
@@ -477,8 +612,11 @@ class chn_tb_elephant_test extends chn_tb_update_test;
         elephant_bucket, elephant_bucket / int'(env.rows_per_way),
         elephant_bucket % int'(env.rows_per_way));
 
+    copy_under_lookup(pair);
+
     // Elephant with the sink always ready: K until its path moves the elephant, then the
     // neighbours of the elephant's new bucket are churned; then with the sink stalled at random
+    collisions_start = chn_tb_top.u_dut.u_write_forward_checker.lookup_collisions;
     first_victims_start = slots.first_victims;
     accepted_start = env.source.accepted;
     directed_traffic('{elephant}, '{"elephant"});

@@ -115,7 +115,7 @@ Figures are cycle counts at the default size unless a size is given, from
 | Fixed latency of at most 40 cycles | 28 cycles for every header that met an empty result queue, malformed or not (every top-level test); 28 cycles for every header accepted with the sink ready, also when the sink was released at the edge of its acceptance with 28 results ahead (sink_stall_bound) |
 | 90% fill per table before the first insert failure, 128-kick bound | lowest table 91% at 32 rows, 94% at 128 and at 256 rows (fill_target, make test-long) |
 | Mutation campaign of at least 200,000 headers, no hang, class counts printed | 4 runs of 50,000 headers in 71,725 to 74,629 cycles each, every result checked, class counts of the model and of the results equal (mutation_campaign, make test-long) |
-| A resident rule is never missed during a move | 181,051 and 292,103 lookups of a rule that kick paths moved 4 and 6 times, 218 and 262 lookup reads at the edge a write of the same row is made, no miss (elephant_kicks at 4 tables and 32 rows, two seeds) |
+| A resident rule is never missed during a move | 327,287 and 338,968 lookups of a rule that kick paths moved 2 and 8 times, 366 and 259 lookup reads at the edge a write of the same row is made, no miss (elephant_kicks at 4 tables and 32 rows, two seeds) |
 | Mutants (95 one-line faults) | 84 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent, by eqy or by an sby miter from reset (make mutant-proofs); M53 waived with its reason in the table, one of the two allowed; 24.4 CPU-minutes in the last CI run (make mutants) |
 | Coverage of the RTL, the top's interconnect and the test plan | 326 of 328 line and 434 of 434 branch points hit, the other two lines running only at elaboration; all 22 cover points of the test plan hit, fewest 2 (make coverage-check, in CI); 36,982 of 37,206 toggle points hit and the other 224 excluded by name with their reasons (make coverage, 83 CPU-minutes with its builds) |
 | 600 MHz at the slow corner | met before placement, worst slack +430.9 ps (make synth, below); in layout met by admission, the result queue and the resolver, met through global routing by mask and hash at 4 tables and by the update engine, and not yet by the tuple table, which met setup and hold after clock-tree repair but not after global routing (make pnr, below) |
@@ -298,11 +298,11 @@ violations left, by a shutdown of the machine.
   overflow match and free vectors before its response register, but the
   overflow array has been laid out at no size.
 - 208 of the 215 checker assertions have been shown failing, each on its
-  own planted fault (make checker-faults, 190 rows). make checker-faults
-  fails on two rows. F143, caught on the RTL before this round's changes,
-  now fails three of its five named assertions first, since elephant_kicks
-  draws other rule indices. F190, a FIFO that drops its level by two on a
-  pop, fails its status FIFO assertions first but not ``a_sts_level``, which
+  own planted fault (make checker-faults, 190 rows). The last full run
+  predates rows F148 to F190 and the directed step of elephant_kicks that
+  F143 needs. Those rows were run alone and all but F190 were caught, so
+  make checker-faults fails on F190: a FIFO that drops its level by two on a
+  pop fails its status FIFO assertions first but not ``a_sts_level``, which
   can fail only in the same cycle as the FIFO's own level check. Four
   assertions cannot fail under the current stimulus, because the test CPU
   holds bready and rready high until its response arrives: the register

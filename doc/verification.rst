@@ -689,20 +689,36 @@ register_meet       Write address and data in either order or together, with bva
                     cycles after the later handshake. Reads from two cycles before to three
                     after a write of a staging register, of a one to an IRQ_PENDING bit and
                     of CMD_PUSH (the command FIFO level in STATE) return the old value up to
-                    the later write handshake. Writes with no strobe, unaligned addresses,
-                    an insert queued behind a held engine that takes the KICK_BOUND written
-                    while it waits (a key that needs one move spills at 0 and is placed at
-                    1), and a reset with each kind of access open
+                    the later write handshake. A clear of the INVALID bit and a STATUS_POP
+                    read from two cycles before to one after the status push they meet,
+                    where the bit stays set and the read returns zero exactly when the
+                    handshake comes before the push. Exception headers accepted in every
+                    cycle around five EXC_ACTION writes take the old action up to 29 cycles
+                    before the first handshake, the new one from the cycle after the
+                    response, and one of the two in between. TABLE_DESC read while a set
+                    tuple is queued, runs, waits in its status push and has its status in
+                    the FIFO. A key that needs one move (it spills at KICK_BOUND 0 and is
+                    placed at 1) queued behind a held engine while KICK_BOUND is rewritten,
+                    and taken and still in its probe under back-to-back headers when it is
+                    rewritten. OCCUPANCY polled through those inserts, six more with moves,
+                    deletes before and after a commit and two commits. Writes with no
+                    strobe, unaligned addresses, a reset with each kind of access open, and
+                    a reset in every cycle of a KICK_BOUND write, a push and a STATUS_POP
+                    read
 ==================  =====================================================================
 
 The update tests build their rule placement knowledge only from status
 locations, since the hash is not part of the specification. They fill a table
 at KICK_BOUND 0 until an insert spills to learn that both of a key's buckets
-are full. toggle_sweep is the one exception. It solves the H3 matrices of the
-RTL package for keys that land in chosen rows, but it uses them only to shape
-its stimulus, and its statuses, results and register reads are still checked
-against the reference model. A deleted committed rule keeps its slot until the next commit, so a
-key placed in one bucket, deleted and inserted again shows its other bucket.
+are full. toggle_sweep and register_meet are the exceptions. They solve the H3
+matrices of the RTL package for keys that land in chosen rows, but use them
+only to shape their stimulus, and their statuses, results and register reads
+are still checked against the reference model. register_meet also watches the
+engine's status handshake and table writes inside the top, because no port
+shows when a status is pushed or a rule moved. It takes the cycle of a status
+push from that handshake and uses the table writes only to aim reads. A
+deleted committed rule keeps its slot until the next commit, so a key placed
+in one bucket, deleted and inserted again shows its other bucket.
 
 No simulation counts to 2^32, so counters deposits counts near the carries
 into the two halves of a counter register and into the CSR checker's model of
@@ -1272,14 +1288,40 @@ Known gaps
   within a STATE read's span, not only that of the cycle after the read
   address handshake, and a design that flipped later than needed, but
   before the commit's status, would still pass.
-- Some outcomes of the specification's "When requests meet" section are not
-  driven by any test: a KICK_BOUND write while an insert runs or is taken in
-  the write's cycles, the edges of the EXC_ACTION window, OCCUPANCY reads
-  during a cuckoo move or a running command, TABLE_DESC reads during a set
-  tuple, and a reset in every cycle of an access (register_meet asserts it at
-  chosen points only). The IRQ_PENDING and STATUS_POP collision sweeps check
-  that one boundary exists, not where it sits against the write handshake.
-  The reference model accepts OK or SPILLED for any table insert whatever
+- register_meet drives the outcomes of the "When requests meet" section
+  that the other tests leave out: a KICK_BOUND write while an insert
+  runs, both edges of the EXC_ACTION window, OCCUPANCY reads while commands
+  run, TABLE_DESC reads during a set tuple, a reset in every cycle of an
+  access, and the cycle of the IRQ_PENDING and STATUS_POP boundaries against
+  the status push. The next five items give what it still leaves open.
+- The status push that a clear of a pending bit or a STATUS_POP read meets
+  is not seen at the ports. register_meet takes its cycle from the engine's
+  status handshake inside the top and reads the specification's push as
+  that handshake. A block that wrote the status into the FIFO one cycle
+  after the handshake, and moved both boundaries with it, would fail there
+  even though no port could tell the two apart.
+- register_meet rewrites KICK_BOUND only while the insert waits in the
+  command FIFO or after it has been taken and is still in its probe. A
+  write in the cycles in which the engine takes the insert, where the
+  specification allows either bound, is not driven, and neither is a write
+  during the kick search itself.
+- A cuckoo move lasts a few cycles and an OCCUPANCY read takes four, so the
+  reads land in a move only where they are aimed at it. register_meet aims
+  the first read of each insert at the middle of the entry writes of the
+  insert before and prints how many reads fell between the first and last
+  entry write. The reads must stay between the counts before and after the
+  command and never move back. The specification does not say the count is
+  monotonic during a commit, and we take it to be because a commit only
+  frees slots.
+- TABLE_DESC reads while a set tuple runs are checked only for the old or
+  the new word in each half, and for no return to the old word. In the runs
+  every such read already returned the new descriptor, so a read of the old
+  one while the command runs was never seen.
+- The reset sweep covers a KICK_BOUND write with both channels together, a
+  CMD_PUSH write and a STATUS_POP read, with the response ready. A reset
+  while a response waits on a low ready is driven only at the chosen points
+  of the earlier cases.
+- The reference model accepts OK or SPILLED for any table insert whatever
   KICK_BOUND was, and only register_meet decides the bound's effect, from a
   directed row layout.
 - Counts are deposited only into the counters that exist at every size (the

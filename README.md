@@ -280,9 +280,11 @@ violations left, by a shutdown of the machine.
   from the results' generation bits and checks it against that window and
   the STATE reads. A design that flipped later than needed, but before the
   status, would pass. With the engine idle the first header of the new
-  generation was accepted 4 cycles after the handshake. Some other outcomes
-  of the specification's "When requests meet" section are not driven by a
-  test; doc/verification.rst lists them under Known gaps.
+  generation was accepted 4 cycles after the handshake. register_meet takes
+  the cycle of a status push from the engine's status handshake inside the
+  top, since no port shows it, and a KICK_BOUND write in the cycles in which
+  the engine takes an insert, or during its kick search, is not driven;
+  doc/verification.rst lists these under Known gaps.
 - A commit makes one sync probe per dirty row and each waits for the probe
   slot of 256 cycles, so under full traffic a commit with every row dirty
   takes about ROWS_PER_WAY x 256 cycles (about 33,000 at 128 rows), during

@@ -45,13 +45,15 @@ TOP_TESTS ?= $(addprefix $(TOP_SIZE):,six_rule:1 six_rule:2 random_lookup:1 rand
 	16_256_64:random_lookup:1 16_256_64:counters:1 16_256_64:reset_midtraffic:1 \
 	$(foreach size,$(RANGE_SIZES),$(addprefix $(size):,$(RANGE_TESTS)))
 # Outside CI (make test-long): the full-length runs that give the target figures, the further
-# seeds at the default size, the longest range run, sixteen tables at 32 rows and eight tables.
+# seeds at the default size, the longest range run, sixteen tables at 32 rows, eight tables, and
+# five tables with 17 overflow entries. The first campaign run is one run of 200,000 headers.
 TOP_LONG_TESTS ?= $(addprefix $(TOP_SIZE):,fill_target:1 insert_rate_target:1 \
-	insert_rate_target:2 mutation_campaign:1 mutation_campaign:2 mutation_campaign:3 \
+	insert_rate_target:2 mutation_campaign:1:HEADERS=200000 mutation_campaign:2 mutation_campaign:3 \
 	mutation_campaign:4 random_lookup:3 random_lookup:4 random_lookup:5 commit_midflight:3 \
 	kick_invariants:2 counters:2 reset_midtraffic:2) \
 	16_32_64:fill_target:1 16_256_64:fill_target:1 16_256_64:kick_invariants:1 \
-	$(addprefix 16_32_16:,$(RANGE_TESTS)) $(addprefix 8_128_64:,$(RANGE_TESTS))
+	$(addprefix 16_32_16:,$(RANGE_TESTS)) $(addprefix 8_128_64:,$(RANGE_TESTS)) \
+	$(addprefix 5_32_17:,$(RANGE_TESTS))
 # engine testbench sizes: tables/rows/overflow entries
 ENG_SIZES ?= 4/32/16 16/128/64
 

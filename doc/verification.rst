@@ -746,10 +746,12 @@ seed 1 unless seeds are given. Besides the register header, parsing model and
 capture checks, ``make test`` runs the extractor testbench on seeds 1, 2 and
 3 (SEEDS), the update engine testbench at 4/32/16 and 16/128/64 (ENG_SIZES)
 on the same seeds, and the 50 top-level runs of TOP_TESTS, which reach both
-ends of every parameter. ``make test-long`` runs the 25 top-level runs of
-TOP_LONG_TESTS. Every top-level run writes a log of its own, so ``make -j``
-runs them side by side. A test prints each figure it measures on a line that
-ends in "(figure)", and make echoes those lines with the run's result.
+ends of every parameter. ``make test-long`` runs the 29 top-level runs of
+TOP_LONG_TESTS, four of them at 5/32/17, a table count and an overflow size
+that are not powers of two. Every top-level run writes a log of its
+own, so ``make -j`` runs them side by side. A test prints each figure it
+measures on a line that ends in "(figure)", and make echoes those lines with
+the run's result.
 
 =========  ==============  ==============================================================
 Size       Target          Top-level tests
@@ -767,17 +769,20 @@ Size       Target          Top-level tests
 4/256/64   make test       random_lookup, counters, reset_midtraffic, kick_invariants
 16/256/64  make test       random_lookup, counters, reset_midtraffic
 16/128/64  make test-long  fill_target, insert_rate_target on seeds 1 and 2,
-                           mutation_campaign on seeds 1 to 4, random_lookup on seeds 3
-                           to 5, commit_midflight on seed 3, and kick_invariants,
+                           mutation_campaign on seeds 1 to 4 (200,000 headers on seed
+                           1), random_lookup on seeds 3 to 5, commit_midflight on seed
+                           3, and kick_invariants,
                            counters and reset_midtraffic on seed 2
 16/32/64   make test-long  fill_target
 16/256/64  make test-long  fill_target, kick_invariants
 16/32/16   make test-long  random_lookup, counters, reset_midtraffic, kick_invariants
 8/128/64   make test-long  random_lookup, counters, reset_midtraffic, kick_invariants
+5/32/17    make test-long  random_lookup, counters, reset_midtraffic, kick_invariants
 =========  ==============  ==============================================================
 
 The run lengths are set in the tests. Four of them take a plusarg, which the
-make targets set only to shorten the campaign of ``make test``.
+make targets set only for the campaign: shorter in ``make test`` and 200,000
+headers in the first campaign run of ``make test-long``.
 
 ==================  ================================================  ==============
 Test                Length                                            Plusargs
@@ -1244,7 +1249,7 @@ the CPU time of the whole run, which must stay within 100 CPU-minutes. The
 targets below are run by hand, either for their CPU time or because they need
 the OpenROAD flow:
 
-- ``make test-long``, the 25 runs above. Its last full run took 78
+- ``make test-long``, the 29 runs above. Its last full run took 78
   CPU-minutes: 34 to build the five testbenches and 44 to run the tests.
 - ``make coverage``, the toggle coverage described under Coverage, which
   takes the line, branch and cover-point data of ``make test`` instead of

@@ -253,6 +253,15 @@ class chn_tb_test;
       push(OP_TABLE_INSERT, env.num_tables, pool_key(), '0, 1, 1);
     end
 
+    // Table numbers past the last table. When NUM_TABLES is not a power of two, a table field cut
+    // to its low bits aliases an existing table only from the next power of two on, so every
+    // number up to 15 is tried. The key is fixed to leave the random sequence unchanged.
+    for (int unsigned table_num = env.num_tables + 1; table_num < MAX_TABLES; table_num++) begin
+      push(OP_TABLE_INSERT, table_num, pool[0].key, '0, 1, 1);
+      push(OP_TABLE_DELETE, table_num, pool[0].key);
+      push(OP_SET_TUPLE, table_num, '0, make_desc(8, 0));
+    end
+
     // Rules from pool keys
     for (int unsigned table_num = 0; table_num < spill_table; table_num++) begin
       repeat ($urandom_range(3, 12)) begin

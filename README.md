@@ -98,8 +98,9 @@ testbench (`dv/tb/ext`, seeds 1 to 3), the update engine testbench
 top-level testbench (`dv/tb/top`). Sizes are given as tables/rows per
 way/overflow entries. `make test` has 50 top-level runs, at the default
 size (16/128/64) and at 4/32/16, 4/256/64 and 16/256/64 across the parameter
-range. `make test-long` has 25 more, at the default size, at 16/256/64 and
-at three further sizes (16/32/64, 16/32/16 and 8/128/64). The test plan is in
+range. `make test-long` has 29 more, at the default size, at 16/256/64 and
+at four further sizes (16/32/64, 16/32/16, 8/128/64 and 5/32/17, the last
+with a table count and an overflow size that are not powers of two). The test plan is in
 [doc/verification.rst](doc/verification.rst).
 
 ## Measured results

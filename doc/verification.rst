@@ -61,7 +61,16 @@ starts, and F143, rerun alone on seed 1, was caught. Rows F148 to F190 were
 run on the current RTL with the runner's subset option, and 42 of them were
 caught. F190 was not: the status FIFO's first pop under its fault comes at
 level 2, so ``a_sts_level`` and the level range assertions do not fail with
-the others. The table shows 208 of the 215 assertions failing.
+the others.
+
+The response holds of the CSR and port checkers can fail only because the
+test CPU holds bready or rready low for a while, in one access in four, for
+1 to 8 cycles after the response appears. Their rows, F201 to F205, were run
+on their own (``--id``) on the current RTL and testbench, together with F79
+and F124, and all seven were caught (6.6 CPU-minutes with the build). F124
+now also hangs the testbench, because its stray write response waits on a
+low bready and the next write is never taken. With these rows the table shows
+212 of the 215 assertions failing.
 
 ==== ======================================= ======================== =========== ==============================
 Row  Deliberate test bug                     Test                     Testbench   Assertions that failed first
@@ -318,7 +327,7 @@ F122 Forwarded sync bits zero                random_lookup            passes    
      (chn_write_forward.sv)
 F123 Insert row past the table               random_lookup            passes      a_rows_in_range
      (chn_update_engine.sv)                                                       a_write_row_in_range
-F124 Read raises a write response            irq_status_level         passes      a_write_response_requested
+F124 Read raises a write response            irq_status_level         fails later a_write_response_requested
      (chn_csr.sv)
 F125 Write raises a read response            irq_status_level         passes      a_read_response_requested
      (chn_csr.sv)
@@ -463,14 +472,20 @@ F189 Set tuple also counts a fill            engine set_tuple         fails late
 F190 A FIFO of 16 or more words drops its    random_lookup            fails later a_sts_level_step
      level by two on a pop (chn_fifo.sv)                                          a_level (status FIFO)
                                                                                   a_write_ptr (status FIFO)
+F201 Write response dropped after one        irq_status_level         fails later a_bvalid_held
+     cycle (chn_csr.sv)                                                           a_write_response_held
+F202 Write response SLVERR until bready      irq_status_level         passes      a_bvalid_held
+     (chn_csr.sv)                                                                 a_write_response_held
+F203 Read data valid dropped after one cycle irq_status_level         fails later a_rvalid_held
+     (chn_csr.sv)                                                                 a_read_response_held
+F204 Read data zero until rready             irq_status_level         passes      a_rvalid_held
+     (chn_csr.sv)                                                                 a_read_response_held
+F205 Read response SLVERR until rready       irq_status_level         passes      a_rvalid_held
+     (chn_csr.sv)                                                                 a_read_response_held
 ==== ======================================= ======================== =========== ==============================
 
-Seven assertions have no caught row:
+Three assertions have no caught row:
 
-- ``a_bvalid_held`` and ``a_rvalid_held`` of the CSR checker and
-  ``a_write_response_held`` and ``a_read_response_held`` of the port checker
-  cannot fail in any current test, because the testbench CPU raises bready and
-  rready with its request and keeps them high until the response.
 - ``a_sts_level`` fails only in the cycle of the status FIFO's own ``a_level``,
   since the checker's model level never passes the depth, and every push and
   pop is gated on full and empty, so a one-line fault in the shared FIFO
@@ -545,7 +560,8 @@ Update engine (``dv/tb/eng/``)
 Top level (``dv/tb/top/``)
   A class-based testbench with a header source with random gaps, a result sink
   with random and long stalls, a control CPU model over AXI4-Lite that reads
-  the command FIFO level before every push, the reference classifier and a
+  the command FIFO level before every push and holds bready or rready low for
+  1 to 8 cycles in one access in four, the reference classifier and a
   scoreboard that checks every result in order, one per header, against the
   rule list of an epoch whose parity matches the result's generation bit and
   that lies between the commits completed and the commits pushed before the
@@ -1293,6 +1309,12 @@ Known gaps
   within a STATE read's span, not only that of the cycle after the read
   address handshake, and a design that flipped later than needed, but
   before the commit's status, would still pass.
+- The test CPU's bready and rready waits delay the moment a write or a
+  STATUS_POP read is taken, and the reference model moves to the new
+  EXC_ACTION value, and the epoch bounds to a popped status, only when the
+  response is taken. Under a stalled response the window in which either
+  action is accepted grows by up to 8 cycles, and the epoch bounds are as
+  much looser.
 - register_meet drives the outcomes of the "When requests meet" section
   that the other tests leave out: a KICK_BOUND write while an insert
   runs, both edges of the EXC_ACTION window, OCCUPANCY reads while commands

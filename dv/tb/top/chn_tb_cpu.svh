@@ -15,14 +15,19 @@ class chn_tb_cpu;
   longint unsigned read_address_cycle;
   longint unsigned address_handshake_cycle;
   longint unsigned data_handshake_cycle;
-  longint unsigned response_cycle;
-  longint unsigned read_data_cycle;
+  longint unsigned response_cycle;  // first cycle of bvalid
+  longint unsigned read_data_cycle;  // first cycle of rvalid
+  int response_seed;
+  bit responses_at_once = 1'b0;  // for tests that time an access from the one before
 
   function new(virtual chn_tb_if vif, chn_tb_ref_model model, chn_tb_epochs epochs);
     this.vif = vif;
     this.model = model;
     this.epochs = epochs;
     bus = new(1);
+    if (!$value$plusargs("SEED=%d", response_seed)) begin
+      response_seed = 1;
+    end
     forget_staging();
   endfunction
 
@@ -55,18 +60,82 @@ class chn_tb_cpu;
     vif.s_axil_rready = 1'b0;
   endfunction
 
+  // RESPONSE WAITS
+  // Cycles a response waits with its ready low. Three responses in four are taken at once, and
+  // the draws come from a stream of their own, seeded with the test seed, so that the
+  // stimulus of every test stays as it was.
+  function int unsigned response_wait();
+    int unsigned draw = $unsigned($random(response_seed));
+    if (responses_at_once) begin
+      return 0;
+    end
+    case (draw % 8)
+      0: return 1 + (draw / 8) % 8;
+      1: return 1 + (draw / 8) % 2;
+      default: return 0;
+    endcase
+  endfunction
+
+  // The ready stays low until the response has been shown for wait_cycles cycles. Both tasks
+  // return in the cycle of the handshake.
+  task automatic take_write_response(int unsigned wait_cycles, output logic [1:0] resp);
+    int unsigned shown = 0;
+    forever begin
+      if (vif.s_axil_bvalid === 1'b1) begin
+        if (shown == 0) begin
+          response_cycle = vif.cycle;
+        end
+        if (vif.s_axil_bready === 1'b1) begin
+          break;
+        end
+        shown++;
+        if (shown == wait_cycles) begin
+          vif.s_axil_bready <= 1'b1;
+        end
+      end
+      @(posedge vif.clk);
+    end
+    resp = vif.s_axil_bresp;
+    vif.s_axil_bready <= 1'b0;
+  endtask
+
+  task automatic take_read_response(int unsigned wait_cycles, output logic [CSR_DATA_W-1:0] data,
+                                    output logic [1:0] resp);
+    int unsigned shown = 0;
+    forever begin
+      if (vif.s_axil_rvalid === 1'b1) begin
+        if (shown == 0) begin
+          read_data_cycle = vif.cycle;
+        end
+        if (vif.s_axil_rready === 1'b1) begin
+          break;
+        end
+        shown++;
+        if (shown == wait_cycles) begin
+          vif.s_axil_rready <= 1'b1;
+        end
+      end
+      @(posedge vif.clk);
+    end
+    data = vif.s_axil_rdata;
+    resp = vif.s_axil_rresp;
+    vif.s_axil_rready <= 1'b0;
+  endtask
+
   // AXI4-LITE ACCESSES
   task automatic write(input logic [CSR_ADDR_W-1:0] addr, input logic [CSR_DATA_W-1:0] data,
                        input logic [3:0] strb, output logic [1:0] resp);
     bit address_done = 1'b0;
     bit data_done = 1'b0;
+    int unsigned wait_cycles;
     bus.get(1);
+    wait_cycles = response_wait();
     vif.s_axil_awvalid <= 1'b1;
     vif.s_axil_awaddr <= addr;
     vif.s_axil_wvalid <= 1'b1;
     vif.s_axil_wdata <= data;
     vif.s_axil_wstrb <= strb;
-    vif.s_axil_bready <= 1'b1;
+    vif.s_axil_bready <= wait_cycles == 0;
     while (!(address_done && data_done)) begin
       @(posedge vif.clk);
       if (!address_done && vif.s_axil_awready === 1'b1) begin
@@ -79,34 +148,29 @@ class chn_tb_cpu;
       end
     end
     write_handshake_cycle = vif.cycle;
-    do begin
-      @(posedge vif.clk);
-    end while (vif.s_axil_bvalid !== 1'b1);
-    resp = vif.s_axil_bresp;
-    vif.s_axil_bready <= 1'b0;
+    @(posedge vif.clk);
+    take_write_response(wait_cycles, resp);
     chn_tb_report::progress();
     bus.put(1);
   endtask
 
   task automatic read(input logic [CSR_ADDR_W-1:0] addr, output logic [CSR_DATA_W-1:0] data,
                       output logic [1:0] resp);
+    int unsigned wait_cycles;
     bus.get(1);
+    wait_cycles = response_wait();
     vif.s_axil_arvalid <= 1'b1;
     vif.s_axil_araddr <= addr;
-    vif.s_axil_rready <= 1'b1;
+    vif.s_axil_rready <= wait_cycles == 0;
     do begin
       @(posedge vif.clk);
     end while (vif.s_axil_arready !== 1'b1);
     read_address_cycle = vif.cycle;
     vif.s_axil_arvalid <= 1'b0;
-    do begin
-      @(posedge vif.clk);
-    end while (vif.s_axil_rvalid !== 1'b1);
-    data = vif.s_axil_rdata;
-    resp = vif.s_axil_rresp;
-    vif.s_axil_rready <= 1'b0;
+    @(posedge vif.clk);
+    take_read_response(wait_cycles, data, resp);
     if (addr == REG_STATE && resp == RESP_OKAY) begin
-      note_status_level(32'(data[STATE_STATUS_LEVEL_LSB+:5]), vif.cycle);
+      note_status_level(32'(data[STATE_STATUS_LEVEL_LSB+:5]), read_data_cycle);
     end
     bus.put(1);
   endtask
@@ -135,9 +199,10 @@ class chn_tb_cpu;
                              input logic [3:0] strb, input int unsigned address_delay,
                              input int unsigned data_delay, output logic [1:0] resp);
     int unsigned waited = 0;
+    int unsigned wait_cycles = response_wait();
     address_handshake_cycle = 0;
     data_handshake_cycle = 0;
-    vif.s_axil_bready <= 1'b1;
+    vif.s_axil_bready <= wait_cycles == 0;
     forever begin
       if (waited == address_delay) begin
         vif.s_axil_awvalid <= 1'b1;
@@ -163,32 +228,26 @@ class chn_tb_cpu;
         vif.s_axil_wvalid <= 1'b0;
       end
     end
-    response_cycle = vif.cycle;
-    resp = vif.s_axil_bresp;
     vif.s_axil_awvalid <= 1'b0;
     vif.s_axil_wvalid <= 1'b0;
-    vif.s_axil_bready <= 1'b0;
+    take_write_response(wait_cycles, resp);
     chn_tb_report::progress();
   endtask
 
   task automatic read_split(input logic [CSR_ADDR_W-1:0] addr, input int unsigned delay,
                             output logic [CSR_DATA_W-1:0] data, output logic [1:0] resp);
+    int unsigned wait_cycles = response_wait();
     repeat (delay) @(posedge vif.clk);
     vif.s_axil_arvalid <= 1'b1;
     vif.s_axil_araddr <= addr;
-    vif.s_axil_rready <= 1'b1;
+    vif.s_axil_rready <= wait_cycles == 0;
     do begin
       @(posedge vif.clk);
     end while (vif.s_axil_arready !== 1'b1);
     read_address_cycle = vif.cycle;
     vif.s_axil_arvalid <= 1'b0;
-    do begin
-      @(posedge vif.clk);
-    end while (vif.s_axil_rvalid !== 1'b1);
-    read_data_cycle = vif.cycle;
-    data = vif.s_axil_rdata;
-    resp = vif.s_axil_rresp;
-    vif.s_axil_rready <= 1'b0;
+    @(posedge vif.clk);
+    take_read_response(wait_cycles, data, resp);
   endtask
 
   task automatic write_reg(input logic [CSR_ADDR_W-1:0] addr, input logic [CSR_DATA_W-1:0] data,

@@ -299,7 +299,7 @@ class chn_tb_gaps_test extends chn_tb_toggle_test;
       cpu.read(REG_STATE, state, resp);
       require(resp == RESP_OKAY, $sformatf("commit_exact: STATE read answered %0d", resp));
       read.address_cycle = cpu.read_address_cycle;
-      read.data_cycle = env.vif.cycle;
+      read.data_cycle = cpu.read_data_cycle;
       read.generation = state[STATE_GENERATION];
       state_reads.push_back(read);
       env.wait_cycles($urandom_range(1, 4));

@@ -1194,11 +1194,13 @@ class chn_tb_regs_test extends chn_tb_exc_test;
       end
     join_none
 
+    cpu.responses_at_once = 1'b1;
     cpu.stage_and_push(command(OP_COMMIT), RESP_OKAY);
     if (bit_index != IRQ_STATUS_AVAILABLE) begin
       cmd = (bit_index == IRQ_FULL) ? full_cmd() : command(4'd0);
       cpu.stage_and_push(cmd, RESP_OKAY);
     end
+    cpu.responses_at_once = 1'b0;
     anchor = cpu.write_handshake_cycle;
     clear_cycle = 0;
     if (offset >= 0) begin

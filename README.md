@@ -300,17 +300,15 @@ violations left, by a shutdown of the machine.
   overflow compares (design review row 27), and the engine reduces the
   overflow match and free vectors before its response register, but the
   overflow array has been laid out at no size.
-- 208 of the 215 checker assertions have been shown failing, each on its
-  own planted fault (make checker-faults, 190 rows). The last full run
-  predates rows F148 to F190 and the directed step of elephant_kicks that
-  F143 needs. Those rows were run alone and all but F190 were caught, so
-  make checker-faults fails on F190: a FIFO that drops its level by two on a
-  pop fails its status FIFO assertions first but not ``a_sts_level``, which
-  can fail only in the same cycle as the FIFO's own level check. Four
-  assertions cannot fail under the current stimulus, because the test CPU
-  holds bready and rready high until its response arrives: the register
-  unit's and the port checker's write and read response holds. Two more
-  follow from other assertions and have no row (doc/verification.rst,
+- 212 of the 215 checker assertions have been shown failing, each on its
+  own planted fault (make checker-faults, 195 rows). The last full run
+  predates rows F148 to F205, the test CPU's random bready and rready waits
+  and the directed step of elephant_kicks that F143 needs. Those rows were
+  run alone and all but F190 were caught, so make checker-faults fails on
+  F190: a FIFO that drops its level by two on a pop fails its status FIFO
+  assertions first but not ``a_sts_level``, which can fail only in the same
+  cycle as the FIFO's own level check. Two more assertions follow from
+  others and have no row (doc/verification.rst,
   Checker faults). The FIFO checkers are bound in the parents of the three
   FIFOs, so a new FIFO instance gets no checker until it is bound.
 - An extension chain cannot end exactly at byte 128 behind Ethernet framing,

@@ -8,7 +8,13 @@ SIM_F := rtl/sim_models.f
 VERILATOR := verilator
 # The C++ of the simulations is compiled at -O1 instead of Verilator's -Os, which took a
 # third less compile time and a quarter less run time on the top-level bench.
-VFLAGS := --binary --timing --assert -O2 -Wall -Wno-fatal -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1
+# Where ccache is installed it caches the objects in the build folder, so that Verilator's
+# runtime library is compiled once for all benches that share its flags, not once a bench.
+VERILATOR_CACHE := $(if $(shell command -v ccache),-MAKEFLAGS OBJCACHE=ccache)
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_DIR
+VFLAGS := --binary --timing --assert -O2 -Wall -Wno-fatal -j $(JOBS) -MAKEFLAGS OPT_FAST=-O1 \
+	$(VERILATOR_CACHE)
 # The extractor, engine and top benches of make test are built with line, branch and cover-point
 # coverage, and every run writes its data beside its log. VCOVERAGE= builds them without.
 VCOVERAGE := --coverage-line --coverage-user dv/coverage/code.vlt

@@ -1207,7 +1207,9 @@ Mutants
 ``scripts/mutants_draw.py``, half in control logic. They are deliberate test
 bugs, applied only to copies of the RTL by ``scripts/mutants_run.py``. Each row
 names the one test expected to catch it, which the runner builds at the
-smallest size that test allows, with the C++ at -O0 and cached by ccache.
+smallest size that test allows, with the C++ cached by ccache. A copy that
+guards several rows compiles its per-cycle code at -O1 and its construction
+code at -O0, and a copy built for one row compiles all of it at -O0.
 ``make mutants`` runs every row. It fails on a survivor that is not waived in
 the table, and when more than two rows are waived. A waiver gives its
 reason in the table. The one waived row, M53, steps the kick walk's random

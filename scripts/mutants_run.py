@@ -139,12 +139,14 @@ def build_command(bench, size, work, schema, cxx_opt):
         sources = ["-f", "rtl/chn_acl.f", "-f", "rtl/sim_models.f",
                    *(os.path.relpath(source, work) for source in found)]
         top = "chn_tb_top"
+    # At -O1 the top-level tests ran ten times as fast as at -O0, for a fifth more build time.
+    # The code that runs once, at construction, stays at -O0.
     opt = f"-O{cxx_opt}"
     timescale = ["--timescale", "1ns/1ps"] if bench != "ext" else []
     return ["verilator", "--binary", "--timing", "--assert", "-O1", "-Wno-fatal", "-j", "2",
             *timescale, "--top-module", top, *params, "-Idv/tb/top",
             "--Mdir", os.path.join(work, "obj"),
-            "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW={opt} OPT_GLOBAL={opt}" + objcache(),
+            "-MAKEFLAGS", f"OPT_FAST={opt} OPT_SLOW=-O0 OPT_GLOBAL={opt}" + objcache(),
             *first, *sources]
 
 
@@ -381,12 +383,14 @@ def environment(args):
                 TMPDIR=tempfile.gettempdir())
 
 
-def build(bench, size, work, schema, args):
-    """(None, None) when built, else (result, reason)."""
+def build(bench, size, work, schema, args, rows):
+    """(None, None) when built, else (result, reason). A copy built for a single row runs its
+    test once or twice, which costs less at -O0 than the longer build at -O1."""
     log = os.path.join(work, "build.log")
+    cxx_opt = args.cxx_opt if rows > 1 else 0
     try:
         with open(log, "w") as handle:
-            built = subprocess.run(build_command(bench, size, work, schema, args.cxx_opt), cwd=work,
+            built = subprocess.run(build_command(bench, size, work, schema, cxx_opt), cwd=work,
                                    stdout=handle, stderr=subprocess.STDOUT, env=environment(args),
                                    timeout=args.build_timeout)
     except subprocess.TimeoutExpired:
@@ -433,7 +437,7 @@ def schema_build(bench, size, rows, args):
     while True:
         copy_tree(work)
         alone += apply_schema(work, [row for row in rows if row not in alone])
-        result, reason = build(bench, size, work, True, args)
+        result, reason = build(bench, size, work, True, args, len(rows) - len(alone))
         if result is None:
             return work, alone, None
         blamed = failing_rows(work, [row for row in rows if row not in alone])
@@ -449,7 +453,7 @@ def direct(row, args):
     problem = prepare(work, row)
     if problem:
         return "LINE-GONE", problem
-    result, reason = build(bench, size, work, False, args)
+    result, reason = build(bench, size, work, False, args, 1)
     if result:
         return result, reason
     outcome = run(bench, name, work, 0, args)
@@ -880,7 +884,8 @@ def main():
     parser.add_argument("--id", action="append", default=[], help="run this row")
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--cxx-opt", type=int, default=0, choices=(0, 1), help="C++ -O level")
+    parser.add_argument("--cxx-opt", type=int, default=1, choices=(0, 1),
+                        help="C++ -O level of copies with several rows")
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--run-timeout", type=int, default=900)
     parser.add_argument("--direct", action="store_true", help="build every row in its own copy")

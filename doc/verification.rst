@@ -1365,5 +1365,6 @@ Known gaps
 Not built
 ---------
 
-Unit layouts of the key extractor, update engine, command and status unit,
-admission, result queue, overflow array and mask and hash.
+No netlist of a laid-out unit is simulated, and the netlist runs of ``make
+gates`` have no cell or wire delays. The README's layout table gives how far
+each unit has been laid out.

@@ -179,7 +179,7 @@ their broadcast across the block.
 | chn_mask_hash | 4 tables | +367.3 after global routing | no violation after global routing | not finished | 19,906 | met through global routing; detailed routing was stopped in its first iteration to free the machine for the tuple table |
 | chn_tuple_table | default, 44 macros in a fixed grid | +89.1 after clock-tree repair, -202.9 after repair at global routing | +0.02 after clock-tree repair | not routed | 19,696 | missed after global routing; detailed routing was killed for memory at 22 GB and 30 %; the RTL has changed since (design review row 25) |
 | chn_update_engine | default, 10% utilization for its 9,085 pins | +2.56 after global routing | no violation after global routing | not routed | 54,569 | met through global routing without overflow; detailed routing was killed for memory at 21.7 GB in its first iteration |
-| chn_update_engine | 4 tables, 16 overflow entries, 15% utilization | +262.6 after global routing | no violation after global routing | in routing | 29,380 | met through global routing without overflow on the current RTL; detailed routing was in its second iteration (8,294 violations left) when this was written |
+| chn_update_engine | 4 tables, 16 overflow entries, 15% utilization | +334.7 | +27.5 | 0 | 32,341 | met, routed |
 
 The chn_admission and chn_result rows are from the RTL before the tuple
 table change of design review row 24, which does not touch them. Since those

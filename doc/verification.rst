@@ -1267,8 +1267,8 @@ the CPU time of the whole run, which must stay within 100 CPU-minutes. The
 targets below are run by hand, either for their CPU time or because they need
 the OpenROAD flow:
 
-- ``make test-long``, the 29 runs above. Its last full run took 78
-  CPU-minutes: 34 to build the five testbenches and 44 to run the tests.
+- ``make test-long``, the 29 runs above. Its last full run took 117
+  CPU-minutes with the builds of its six testbenches.
 - ``make coverage``, the toggle coverage described under Coverage, which
   takes the line, branch and cover-point data of ``make test`` instead of
   building the benches twice.

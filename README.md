@@ -105,23 +105,34 @@ with a table count and an overflow size that are not powers of two). The test pl
 
 ## Measured results
 
-Figures are cycle counts at the default size unless a size is given, from
-`make test-long` for fill, insert rate and the mutation campaign and from
-`make test` for the rest.
+The RTL is the candidate for release 1.0, and its ID register reads
+0x43484E10 (version 1.0). The release still lacks the layouts that the known
+issues list. Figures are cycle counts at the default size unless a size is
+given, each from the make target in its row, on the current RTL unless the
+row says otherwise.
 
-| Target | Result |
-|---|---|
-| 595/600 headers per cycle | 100,000 headers in 100,000 cycles (throughput) |
-| 595/600 headers per cycle with one insert per 6,000 cycles at 85% load | 0.9987 headers per cycle at both seeds; 100 of 100 offered inserts completed, mean insert time 1,115 and 1,254 cycles, longest 9,925 and 11,537, command FIFO peak 4 of 8, no backlog growth (insert_rate_target, make test-long) |
-| Fixed latency of at most 40 cycles | 28 cycles for every header that met an empty result queue, malformed or not (every top-level test); 28 cycles for every header accepted with the sink ready, also when the sink was released at the edge of its acceptance with 28 results ahead (sink_stall_bound) |
-| 90% fill per table before the first insert failure, 128-kick bound | lowest table 91% at 32 rows, 94% at 128 and at 256 rows (fill_target, make test-long) |
-| Mutation campaign of at least 200,000 headers, no hang, class counts printed | 4 runs of 50,000 headers in 71,725 to 74,629 cycles each, every result checked, class counts of the model and of the results equal (mutation_campaign, make test-long) |
-| A resident rule is never missed during a move | 327,287 and 338,968 lookups of a rule that kick paths moved 2 and 8 times, 366 and 259 lookup reads at the edge a write of the same row is made, no miss (elephant_kicks at 4 tables and 32 rows, two seeds) |
-| Mutants (95 one-line faults) | 84 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent, by eqy or by an sby miter from reset (make mutant-proofs); M53 waived with its reason in the table, one of the two allowed; 24.4 CPU-minutes in the last CI run (make mutants) |
-| Coverage of the RTL, the top's interconnect and the test plan | 326 of 328 line and 434 of 434 branch points hit, the other two lines running only at elaboration; all 22 cover points of the test plan hit, fewest 2 (make coverage-check, in CI); 36,982 of 37,206 toggle points hit and the other 224 excluded by name with their reasons (make coverage, 83 CPU-minutes with its builds) |
-| 600 MHz at the slow corner | met before placement, worst slack +430.9 ps (make synth, below); in layout met by admission, the result queue and the resolver, met through global routing by mask and hash at 4 tables and by the update engine, and not yet by the tuple table, which met setup and hold after clock-tree repair but not after global routing (make pnr, below) |
-| Formal proofs of the invariants | 9 proofs (the resolver at 4 and at 16 tables), every property unbounded by k-induction (make formal); see the test plan |
-| Update protocol models at the current stage map | both models pass, drain margin 5 cycles over the overflow check (make model) |
+| Target of the requirements | Result | Make target |
+|---|---|---|
+| 595 Mpps: 595/600 headers per cycle at 600 MHz, back to back | 100,000 headers in 100,000 cycles (throughput) | make test |
+| 595/600 headers per cycle while one insert per 6,000 cycles runs against tables at 85% load | 0.9985 and 0.9983 headers per cycle on seeds 1 and 2; 100 of 100 offered inserts completed on each, mean insert time 1,388 and 2,015 cycles, longest 9,878 and 15,878, command FIFO peak 3 and 6 of 8, no backlog growth (insert_rate_target) | make test-long |
+| Fixed latency of at most 40 cycles for every header, malformed or not | 28 cycles for every header that met an empty result queue, malformed or not (every top-level test); 28 cycles for every header accepted with the sink ready, also when the sink was released at the edge of its acceptance with 28 results ahead (sink_stall_bound) | make test |
+| At least 90% fill of every tuple table on random keys before its first insert failure, kick bound 128 | lowest table 91% at 32 rows, 94% at 128 rows and 94% at 256 rows (fill_target) | make test-long |
+| Random-mutation campaign of at least 200,000 headers, no hang, exception counts printed | one run of 200,000 headers in 264,526 cycles and three of 50,000 in 73,874 to 78,179 cycles, every result checked, the class counts of the parsing model and of the results equal and printed (mutation_campaign) | make test-long |
+| A resident rule is never missed while it is moved | 327,287 and 338,968 lookups of a rule that kick paths moved 2 and 8 times, 366 and 259 lookup reads at the edge a write of the same row is made, no miss (elephant_kicks at 4 tables and 32 rows, two seeds) | make test |
+| Every result the best match of exactly the old or exactly the new generation, one result per header in header order | every result of every top-level run checked in order against the rule list of one epoch (scoreboard; commit_midflight, commit_exact), and the ordering, nothing-lost and generation proofs | make test, make formal |
+| 16,384 rules in 16 tables of 2 x 128 rows of 4-slot buckets, and 64 overflow entries | the default build holds 16,384 table slots and 64 overflow entries; fill_target fills every table to its first failed insert (94% of its slots at 128 rows), so no run holds 16,384 rules | make test-long |
+| Parameter range: 4 to 16 tables, 32 to 256 rows, 16 to 64 overflow entries | 50 top-level runs at 16/128/64, 4/32/16, 4/256/64 and 16/256/64, and 29 more at 16/128/64, 16/256/64, 16/32/64, 16/32/16, 8/128/64 and 5/32/17 | make test, make test-long |
+| Survives any garbage in a header | the extractor testbench's 20,000 corrupted frames on three seeds, the captures, and the mutation campaign above, with every key and class against the parsing model | make test, make test-long |
+| Registers, interrupt and C header as specified | every register, counter and the interrupt against the reference model (csr_readback, counters, irq_status_level, irq_pending, cmd_fifo_full, register_meet); 170 constants of the C header equal to the RTL package | make test |
+| Lint and elaboration clean | Verilator -Wall and slang on the default build with every waiver commented; Yosys finds no latch, combinational loop, undriven or multiply driven net | make lint, make elab |
+| Coverage: 90% of lines and branches, every exclusion with a reason, every cover point of the test plan | 326 of 328 line and 434 of 434 branch points hit, the other two lines running only at elaboration, in the last clean-clone CI run, before the ID version, the test CPU's response waits and the new register_meet and elephant_kicks steps; all 22 cover points of the test plan hit (make coverage-check, in CI); 36,982 of 37,206 toggle points hit and the other 224 excluded by name with their reasons, on the RTL before the ID version and the test CPU's response waits (make coverage) | make coverage-check, make coverage |
+| Formal proofs of the invariants | 9 proofs (the resolver at 4 and at 16 tables), every property unbounded by k-induction | make formal |
+| At least 30 one-line RTL faults, each killed or proved equivalent, at most two waived | 95 rows: 84 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent by eqy or by an sby miter from reset; M53 waived with its reason in the table, one of the two allowed | make mutants, make mutant-proofs |
+| Update protocol models pass | both models pass, drain margin 5 cycles over the overflow check | make model |
+| 600 MHz at the slow corner, before placement | met, worst slack +430.9 ps, on the RTL before design review rows 27 and 28 and the registered init_done (below) | make synth |
+| 600 MHz in layout, setup met at WC and hold at BC, no routing DRC, for every unit | met and routed by admission, the result queue, the resolver and the update engine at 4 tables; met through global routing by mask and hash at 4 tables, the update engine at the default size, the key extractor, the command and status unit and the overflow array at 16 entries; not met by the tuple table (below) | make pnr |
+| Netlist passes top-level tests and leaves reset from X | 14 top-level runs on the netlist at 4/32/16 against the reference model and the release from reset from X with 48 results checked, on the RTL before the engine's response change (design review row 28) | make gates |
+| CI within its budget of 100 CPU-minutes | 97.2 CPU-minutes in the last clean-clone run, before this round's testbench changes | .ci/run |
 
 ### Synthesis (make synth)
 
@@ -232,17 +243,14 @@ violations left, by a shutdown of the machine.
   the checker-fault runs on 8 cores, and the run before this round's new
   checks took 89.2 under similar load, so a further test needs time taken
   from elsewhere.
-- `make test-long` is outside CI because of its CPU time. The fill,
-  insert-rate and full 200,000-header campaign figures above are from the
-  last full run of `make test-long` (78 CPU-minutes), made with the table
-  write register, before the full-width rule draws, the tuple table's key
-  registers and split result register, the engine's overflow write
-  registers, the new checker references, the changes of design review rows
-  27 and 28 and the stronger top-level checks, and with benches built
-  without coverage. They predate the current RTL and testbench.
-- The coverage figures above are from `make coverage` on the current RTL,
-  which runs the simulations of `make test` with line, branch and
-  cover-point data and adds the toggle bench. The toggle bench starts every
+- `make test-long` is outside CI because of its CPU time: its last run, on
+  the current RTL and testbench, passed all 29 runs in 117 CPU-minutes with
+  its builds.
+- The toggle figures above are from `make coverage` on the RTL before the
+  ID version and on the testbench before the test CPU's response waits and
+  the new register_meet and elephant_kicks steps. make coverage runs the
+  simulations of `make test` with line, branch and cover-point data and
+  adds the toggle bench. The toggle bench starts every
   variable at zero and clears its counters at the first release of reset,
   so the toggle exclusions name only bits that the specification keeps
   constant at the default size. The engine's kick-bound clamp is reached
@@ -268,8 +276,8 @@ violations left, by a shutdown of the machine.
   of the RTL put those paths at the budget.
 - Each table keeps a 340-bit readback register at s21, loaded only by
   probes, because dropping it needs a table number in the probe.
-- A long kick path under full traffic takes up to about 11,500 cycles for
-  one insert, because the engine gets one probe slot in 256 cycles.
+- A long kick path under full traffic takes up to about 16,000 cycles for
+  one insert (15,878 in insert_rate_target on seed 2), because the engine gets one probe slot in 256 cycles.
 - The latency bound after a sink stall (CREDIT_LIMIT + 1 = 30 cycles) is
   checked but cannot be reached by a result queue that hands on a waiting
   result in the cycle after the one ahead of it leaves, as this one does. A

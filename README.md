@@ -129,7 +129,7 @@ row says otherwise.
 | Formal proofs of the invariants | 9 proofs (the resolver at 4 and at 16 tables), every property unbounded by k-induction | make formal |
 | At least 30 one-line RTL faults, each killed or proved equivalent, at most two waived | 95 rows: 84 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent by eqy or by an sby miter from reset; M53 waived with its reason in the table, one of the two allowed | make mutants, make mutant-proofs |
 | Update protocol models pass | both models pass, drain margin 5 cycles over the overflow check | make model |
-| 600 MHz at the slow corner, before placement | met, worst slack +430.9 ps, on the RTL before design review rows 27 and 28 and the registered init_done (below) | make synth |
+| 600 MHz at the slow corner, before placement | met, worst slack +471.6 ps (below) | make synth |
 | 600 MHz in layout, setup met at WC and hold at BC, no routing DRC, for every unit | met and routed by admission, the result queue, the resolver and the update engine at 4 tables; met through global routing by mask and hash at 4 tables, the update engine at the default size, the key extractor, the command and status unit and the overflow array at 16 entries; not met by the tuple table (below) | make pnr |
 | Netlist passes top-level tests and leaves reset from X | 14 top-level runs on the netlist at 4/32/16 against the reference model and the release from reset from X with 48 results checked, on the RTL before the engine's response change (design review row 28) | make gates |
 | CI within its budget of 100 CPU-minutes | 97.2 CPU-minutes in the last clean-clone run, before this round's testbench changes | .ci/run |
@@ -147,27 +147,24 @@ checks are excluded before the reset tree is buffered.
 |---|---|---|---|---|
 | admission | 3,460 | 1,066 | 0 | 672 |
 | key extractor | 41,583 | 11,600 | 0 | 6,900 |
-| mask and hash | 74,433 | 8,299 | 0 | 10,604 |
+| mask and hash | 74,778 | 8,263 | 0 | 10,642 |
 | tuple tables (16) | 295,997 | 24,992 | 704 | 229,662 |
-| overflow | 217,105 | 44,753 | 0 | 32,968 |
-| resolver | 5,594 | 681 | 0 | 745 |
+| overflow | 218,229 | 45,100 | 0 | 33,179 |
+| resolver | 5,449 | 681 | 0 | 731 |
 | result | 6,662 | 1,277 | 0 | 941 |
-| update engine | 45,678 | 5,857 | 0 | 5,830 |
-| command and status | 34,860 | 6,346 | 0 | 4,945 |
-| top level (reset, forward unit, meta delay) | 3,051 | 951 | 0 | 542 |
-| total | 728,423 | 105,822 | 704 | 293,809 |
+| update engine | 45,178 | 5,743 | 0 | 5,741 |
+| command and status | 34,898 | 6,346 | 0 | 4,945 |
+| top level (reset, forward unit, meta delay) | 3,053 | 952 | 0 | 543 |
+| total | 729,287 | 106,020 | 704 | 293,955 |
 
-These figures are from the RTL before design review rows 27 and 28 and the
-registered init_done, which add about 310 and remove about 114 flops, and
-make synth has not been run on the current RTL. Worst setup slack +430.9 ps
-(no negative slack), from the overflow's s18
-entry-hit register into the first level of its best-hit tree. The run took
-62 CPU-minutes at a peak of 8.5 GB. A tuple table holds 1,562 flops: its
-write register, the write enables per macro column, the row-match flags per
-macro column, a masked key register per way, the forward flags of s20, and
-the s21 result and readback registers. The engine's 5,857 flops include the
-expanded overflow mask and the one-hot entry load that its write port now
-registers. Before the re-staging the same flow gave 848,941 cells and
+These figures are from the current RTL. Worst setup slack +471.6 ps (no
+negative slack), from the overflow's s18 entry-hit register into the first
+level of its best-hit tree. The run took 67.5 CPU-minutes at a peak of
+8.5 GB. A tuple table holds 1,562 flops: its write register, the write
+enables per macro column, the row-match flags per macro column, a masked key
+register per way, the forward flags of s20, and the s21 result and readback
+registers. The engine's 5,743 flops include the expanded overflow mask and
+the one-hot entry load that its write port registers. Before the re-staging the same flow gave 848,941 cells and
 151,211 flops, and a worst slack of +380.8 ps after buffering (−12,199 ps
 without it, all on the RAM wrapper's forwarding registers).
 
@@ -266,7 +263,7 @@ violations left, by a shutdown of the machine.
   simulation.
 - `make synth` times the netlist before placement, after `repair_design
   -pre_placement` has buffered the high-fanout nets, with no wire estimate
-  and ideal clocks. The run takes about 62 CPU-minutes, so it is outside CI.
+  and ideal clocks. The run takes about 68 CPU-minutes, so it is outside CI.
 - The port delays (500 ps max, 50 and 20 ps min, 600 ps for a table's
   broadcast inputs) are the project's own budget, since no requirement
   gives one.

@@ -127,7 +127,7 @@ row says otherwise.
 | Lint and elaboration clean | Verilator -Wall and slang on the default build with every waiver commented; Yosys finds no latch, combinational loop, undriven or multiply driven net | make lint, make elab |
 | Coverage: 90% of lines and branches, every exclusion with a reason, every cover point of the test plan | 326 of 328 line and 434 of 434 branch points hit, the other two lines running only at elaboration, in the last clean-clone CI run, before the ID version, the test CPU's response waits and the new register_meet and elephant_kicks steps; all 22 cover points of the test plan hit (make coverage-check, in CI); 36,982 of 37,206 toggle points hit and the other 224 excluded by name with their reasons, on the RTL before the ID version and the test CPU's response waits (make coverage) | make coverage-check, make coverage |
 | Formal proofs of the invariants | 9 proofs (the resolver at 4 and at 16 tables), every property unbounded by k-induction | make formal |
-| At least 30 one-line RTL faults, each killed or proved equivalent, at most two waived | 95 rows: 84 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent by eqy or by an sby miter from reset; M53 waived with its reason in the table, one of the two allowed | make mutants, make mutant-proofs |
+| At least 30 one-line RTL faults, each killed or proved equivalent, at most two waived | 95 rows: 84 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent by eqy or by an sby miter from reset, all ten on the current RTL (make mutant-proofs, 39 CPU-minutes); M53 waived with its reason in the table, one of the two allowed | make mutants, make mutant-proofs |
 | Update protocol models pass | both models pass, drain margin 5 cycles over the overflow check | make model |
 | 600 MHz at the slow corner, before placement | met, worst slack +471.6 ps (below) | make synth |
 | 600 MHz in layout, setup met at WC and hold at BC, no routing DRC, for every unit | met and routed by admission, the result queue, the resolver and the update engine at 4 tables; met through global routing by mask and hash at 4 tables, the update engine at the default size, the key extractor, the command and status unit and the overflow array at 16 entries; not met by the tuple table (below) | make pnr |

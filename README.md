@@ -316,6 +316,14 @@ violations left, by a shutdown of the machine.
   others and have no row (doc/verification.rst,
   Checker faults). The FIFO checkers are bound in the parents of the three
   FIFOs, so a new FIFO instance gets no checker until it is bound.
+- The requirements name eqy or mcy for the equivalence proofs of
+  surviving mutants. Five rows (M35, M42, M86, M87 and M94) differ from the
+  original only in a reset value that is always loaded before it is read,
+  which needs a proof from reset, so they are proved by sby miters by
+  k-induction instead, each shown able to fail on an observable copy
+  (doc/verification.rst, Mutants).
+- No run holds 16,384 rules: fill_target fills each table to its first
+  failed insert, which comes at 91% to 94% of its slots.
 - An extension chain cannot end exactly at byte 128 behind Ethernet framing,
   because every header starts at an offset of 2 modulo 4. The tests cover
   chains whose last needed byte is 119, 123 and 127.

@@ -130,7 +130,7 @@ row says otherwise.
 | At least 30 one-line RTL faults, each killed or proved equivalent, at most two waived | 95 rows: 84 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent by eqy or by an sby miter from reset, all ten on the current RTL (make mutant-proofs, 39 CPU-minutes); M53 waived with its reason in the table, one of the two allowed | make mutants, make mutant-proofs |
 | Update protocol models pass | both models pass, drain margin 5 cycles over the overflow check | make model |
 | 600 MHz at the slow corner, before placement | met, worst slack +471.6 ps (below) | make synth |
-| 600 MHz in layout, setup met at WC and hold at BC, no routing DRC, for every unit | met and routed by admission, the result queue, the resolver and the update engine at 4 tables; met through global routing by mask and hash at 4 tables, the update engine at the default size, the key extractor, the command and status unit and the overflow array at 16 entries; not met by the tuple table (below) | make pnr |
+| 600 MHz in layout, setup met at WC and hold at BC, no routing DRC, for every unit | met and routed by admission, the result queue, the resolver, the command and status unit and the update engine at 4 tables; met through global routing by mask and hash at 4 tables, the update engine at the default size, the key extractor and the overflow array at 16 entries; not met by the tuple table (below) | make pnr |
 | Netlist passes top-level tests and leaves reset from X | 14 top-level runs on the netlist at 4/32/16 against the reference model and the release from reset from X with 48 results checked, on the RTL before the engine's response change (design review row 28) | make gates |
 | CI within its budget of 100 CPU-minutes | 97.2 CPU-minutes in the last clean-clone run, before this round's testbench changes | .ci/run |
 
@@ -188,6 +188,8 @@ their broadcast across the block.
 | chn_tuple_table | default, 44 macros in a fixed grid | +89.1 after clock-tree repair, -202.9 after repair at global routing | +0.02 after clock-tree repair | not routed | 19,696 | missed after global routing; detailed routing was killed for memory at 22 GB and 30 %; the RTL has changed since (design review row 25) |
 | chn_update_engine | default, 10% utilization for its 9,085 pins | +2.56 after global routing | no violation after global routing | not routed | 54,569 | met through global routing without overflow; detailed routing was killed for memory at 21.7 GB in its first iteration |
 | chn_update_engine | 4 tables, 16 overflow entries, 15% utilization | +334.7 | +27.5 | 0 | 32,341 | met, routed |
+| chn_csr | default | +333.4 | +33.9 | 0 | 39,299 | met, routed |
+| chn_overflow | 16 entries | +132.1 after global routing | no violation after global routing | not routed | 57,556 | met through global routing without overflow; detailed routing not run |
 
 The chn_admission and chn_result rows are from the RTL before the tuple
 table change of design review row 24, which does not touch them. Since those
@@ -195,14 +197,14 @@ layouts, admission, the resolver and the result unit have changed only in
 enables, width names and the registered init_done, the overflow array has
 taken its own s17 key register (row 27) and the engine reduces the overflow
 vectors before its response register (row 28). The engine's default-size
-row is from the RTL before that change, and its 4-table row from the
-current RTL. The key extractor, the command and status unit and the
-overflow array (at 16 entries) have not been laid out to the end. A key
-extractor run, on RTL that differs from the current one only in a comment
-and a width cast, met setup after global routing (+389.5 ps) with no hold
-violation at 41.5k cells. Its detailed routing did not finish: it was
-stopped once for memory and once, in its second iteration with 11,538
-violations left, by a shutdown of the machine.
+row is from the RTL before that change. Its 4-table row and the rows of the
+command and status unit and the overflow array are from the current RTL.
+A key extractor run, on
+RTL that differs from the current one only in a comment and a width cast,
+met setup after global routing (+389.5 ps) with no hold violation at 41.5k
+cells. Its detailed routing did not finish: it was stopped once for memory
+and once, in its second iteration with 11,538 violations left, by a
+shutdown of the machine.
 
 ## Known issues
 
@@ -220,12 +222,13 @@ violations left, by a shutdown of the machine.
   again, and its detailed routing does not fit this machine's 23 GB at four
   threads. The earlier attempts and their fixes are in design review rows
   20 to 24.
-- The key extractor, the command and status unit and the overflow array
-  (at 16 entries) have not been laid out to the end, and neither mask and
-  hash (at 4 tables) nor the update engine was routed to the end. The
-  engine's detailed routing at the default size needs more than 21.7 GB,
-  and the tuple table's more than 22 GB, so on this machine they fit only
-  at reduced sizes.
+- Detailed routing has not been run to the end for the key extractor, the
+  overflow array at 16 entries and mask and hash at 4 tables, which met
+  setup and hold through global routing, or for the update engine at the
+  default size. The engine's detailed routing at the default size needs
+  more than 21.7 GB, and the tuple table's more than 22 GB, so on this
+  machine they fit only at reduced sizes, and one detailed routing at a
+  time.
 - `make gates` (outside CI) passed on the RTL before the engine's response
   change (design review row 28): 14 top-level runs on the netlist at 4
   tables, 32 rows and 16 entries against the reference model, and the

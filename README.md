@@ -118,14 +118,14 @@ row says otherwise.
 | Fixed latency of at most 40 cycles for every header, malformed or not | 28 cycles for every header that met an empty result queue, malformed or not (every top-level test); 28 cycles for every header accepted with the sink ready, also when the sink was released at the edge of its acceptance with 28 results ahead (sink_stall_bound) | make test |
 | At least 90% fill of every tuple table on random keys before its first insert failure, kick bound 128 | lowest table 91% at 32 rows, 94% at 128 rows and 94% at 256 rows (fill_target) | make test-long |
 | Random-mutation campaign of at least 200,000 headers, no hang, exception counts printed | one run of 200,000 headers in 264,526 cycles and three of 50,000 in 73,874 to 78,179 cycles, every result checked, the class counts of the parsing model and of the results equal and printed (mutation_campaign) | make test-long |
-| A resident rule is never missed while it is moved | 327,287 and 338,968 lookups of a rule that kick paths moved 2 and 8 times, 366 and 259 lookup reads at the edge a write of the same row is made, no miss (elephant_kicks at 4 tables and 32 rows, two seeds) | make test |
+| A resident rule is never missed while it is moved | 231,655 and 389,212 lookups of a rule that kick paths moved 3 and 2 times, all hits, 228 and 290 lookup reads at the edge a write of the same row is made, and a cuckoo copy read in the cycle it lands on each seed (elephant_kicks at 4 tables and 32 rows, two seeds) | make test |
 | Every result the best match of exactly the old or exactly the new generation, one result per header in header order | every result of every top-level run checked in order against the rule list of one epoch (scoreboard; commit_midflight, commit_exact), and the ordering, nothing-lost and generation proofs | make test, make formal |
 | 16,384 rules in 16 tables of 2 x 128 rows of 4-slot buckets, and 64 overflow entries | the default build holds 16,384 table slots and 64 overflow entries; fill_target fills every table to its first failed insert (94% of its slots at 128 rows), so no run holds 16,384 rules | make test-long |
 | Parameter range: 4 to 16 tables, 32 to 256 rows, 16 to 64 overflow entries | 50 top-level runs at 16/128/64, 4/32/16, 4/256/64 and 16/256/64, and 29 more at 16/128/64, 16/256/64, 16/32/64, 16/32/16, 8/128/64 and 5/32/17 | make test, make test-long |
 | Survives any garbage in a header | the extractor testbench's 20,000 corrupted frames on three seeds, the captures, and the mutation campaign above, with every key and class against the parsing model | make test, make test-long |
 | Registers, interrupt and C header as specified | every register, counter and the interrupt against the reference model (csr_readback, counters, irq_status_level, irq_pending, cmd_fifo_full, register_meet); 170 constants of the C header equal to the RTL package | make test |
 | Lint and elaboration clean | Verilator -Wall and slang on the default build with every waiver commented; Yosys finds no latch, combinational loop, undriven or multiply driven net | make lint, make elab |
-| Coverage: 90% of lines and branches, every exclusion with a reason, every cover point of the test plan | 326 of 328 line and 434 of 434 branch points hit, the other two lines running only at elaboration, in the last clean-clone CI run, before the ID version, the test CPU's response waits and the new register_meet and elephant_kicks steps; all 22 cover points of the test plan hit (make coverage-check, in CI); 36,982 of 37,206 toggle points hit and the other 224 excluded by name with their reasons, on the RTL before the ID version and the test CPU's response waits (make coverage) | make coverage-check, make coverage |
+| Coverage: 90% of lines and branches, every exclusion with a reason, every cover point of the test plan | 326 of 328 line and 434 of 434 branch points hit, the other two lines running only at elaboration; all 22 cover points of the test plan hit, fewest 3 (make coverage-check, in CI); 36,982 of 37,206 toggle points hit and the other 224 excluded by name with their reasons, on the RTL before the ID version and the test CPU's response waits (make coverage) | make coverage-check, make coverage |
 | Formal proofs of the invariants | 9 proofs (the resolver at 4 and at 16 tables), every property unbounded by k-induction | make formal |
 | At least 30 one-line RTL faults, each killed or proved equivalent, at most two waived | 95 rows: 84 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent by eqy or by an sby miter from reset, all ten on the current RTL (make mutant-proofs, 39 CPU-minutes); M53 waived with its reason in the table, one of the two allowed | make mutants, make mutant-proofs |
 | Update protocol models pass | both models pass, drain margin 5 cycles over the overflow check | make model |

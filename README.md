@@ -87,8 +87,9 @@ The test command, which CI runs through `.ci/run`, is
 side. The simulations of `make test` are built with line, branch and
 cover-point coverage, and `make coverage-check` merges the data of exactly
 those runs. `.ci/run` prints the CPU time of the whole run at the end. Its
-last clean-clone run took 97.2 CPU-minutes (30 minutes on 8 cores beside a
-layout run, a gate-level build and the checker-fault runs), within the budget of 100.
+last clean-clone run, on the current RTL and testbench, passed in 80.8
+CPU-minutes (26 minutes on 4 cores beside a layout run and a gate-level
+build), within the budget of 100; the mutant campaign took 13.9 of them.
 
 The tests are the register header check (`make test-regs`), the parsing
 model's check against keys worked out by hand (`make test-model`), the
@@ -132,7 +133,7 @@ row says otherwise.
 | 600 MHz at the slow corner, before placement | met, worst slack +471.6 ps (below) | make synth |
 | 600 MHz in layout, setup met at WC and hold at BC, no routing DRC, for every unit | met and routed by admission, the result queue, the resolver, the command and status unit and the update engine at 4 tables; met through global routing by mask and hash at 4 tables, the update engine at the default size, the key extractor and the overflow array at 16 entries; not met by the tuple table (below) | make pnr |
 | Netlist passes top-level tests and leaves reset from X | 14 top-level runs on the netlist at 4/32/16 against the reference model and the release from reset from X with 48 results checked, on the RTL before the engine's response change (design review row 28) | make gates |
-| CI within its budget of 100 CPU-minutes | 97.2 CPU-minutes in the last clean-clone run, before this round's testbench changes | .ci/run |
+| CI within its budget of 100 CPU-minutes, aimed at half an hour | passed in 80.8 CPU-minutes and 26 minutes on 4 cores; the lint, elab and test stage has not been timed alone | .ci/run |
 
 ### Synthesis (make synth)
 
@@ -238,11 +239,9 @@ shutdown of the machine.
   (both seeds), commit_midflight and latency, and the other ten runs passed
   on both copies. Only those four runs use priorities from 32,768 and rule
   indices from 8,192.
-- The last clean-clone CI run took 97.2 CPU-minutes, within the budget of
-  100 by less than 3 minutes. It ran beside a layout, a gate-level build and
-  the checker-fault runs on 8 cores, and the run before this round's new
-  checks took 89.2 under similar load, so a further test needs time taken
-  from elsewhere.
+- The last clean-clone CI run took 80.8 CPU-minutes on 4 cores beside a
+  layout and a gate-level build. On two cores that is at least 40 minutes,
+  more than the half hour the requirements aim at.
 - `make test-long` is outside CI because of its CPU time: its last run, on
   the current RTL and testbench, passed all 29 runs in 117 CPU-minutes with
   its builds.

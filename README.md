@@ -120,7 +120,7 @@ row says otherwise.
 | At least 90% fill of every tuple table on random keys before its first insert failure, kick bound 128 | lowest table 91% at 32 rows, 94% at 128 rows and 94% at 256 rows (fill_target) | make test-long |
 | Random-mutation campaign of at least 200,000 headers, no hang, exception counts printed | one run of 200,000 headers in 264,526 cycles and three of 50,000 in 73,874 to 78,179 cycles, every result checked, the class counts of the parsing model and of the results equal and printed (mutation_campaign) | make test-long |
 | A resident rule is never missed while it is moved | 231,655 and 389,212 lookups of a rule that kick paths moved 3 and 2 times, all hits, 228 and 290 lookup reads at the edge a write of the same row is made, and a cuckoo copy read in the cycle it lands on each seed (elephant_kicks at 4 tables and 32 rows, two seeds) | make test |
-| Every result the best match of exactly the old or exactly the new generation, one result per header in header order | every result of every top-level run checked in order against the rule list of one epoch (scoreboard; commit_midflight, commit_exact), and the ordering, nothing-lost and generation proofs | make test, make formal |
+| Every result the best match of exactly the old or exactly the new generation, one result per header in header order | every result of every top-level run checked in order against the rule list of one epoch (scoreboard; commit_midflight, commit_exact), and the formal proofs of the test plan | make test, make formal |
 | 16,384 rules in 16 tables of 2 x 128 rows of 4-slot buckets, and 64 overflow entries | the default build holds 16,384 table slots and 64 overflow entries; fill_target fills every table to its first failed insert (94% of its slots at 128 rows), so no run holds 16,384 rules | make test-long |
 | Parameter range: 4 to 16 tables, 32 to 256 rows, 16 to 64 overflow entries | 50 top-level runs at 16/128/64, 4/32/16, 4/256/64 and 16/256/64, and 29 more at 16/128/64, 16/256/64, 16/32/64, 16/32/16, 8/128/64 and 5/32/17 | make test, make test-long |
 | Survives any garbage in a header | the extractor testbench's 20,000 corrupted frames on three seeds, the captures, and the mutation campaign above, with every key and class against the parsing model | make test, make test-long |

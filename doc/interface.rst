@@ -66,7 +66,7 @@ The header channel follows AXI4-Stream rules. ``s_hdr_tready`` does not depend
 on ``s_hdr_tvalid`` in the same cycle. It is low:
 
 - while the block is in reset and until the table initialization after reset
-  has ended (ROWS_PER_WAY cycles after reset release, plus a few cycles),
+  has ended (ROWS_PER_WAY + 3 cycles after reset release),
 - when CREDIT_LIMIT headers have been accepted whose results the sink has not
   yet taken,
 - for one cycle at a 256-cycle boundary of a free-running counter when the
@@ -263,8 +263,8 @@ Bits      Field       Meaning
 ========  ==========  ================================================================
 [3:0]     code        0 OK, 1 SPILLED, 2 DUPLICATE, 3 ABSENT, 4 FULL, 5 INVALID
 [4]       overflow    the location is an overflow entry
-[5]       way         table way
-[7:6]     slot        slot in the bucket
+[5]       way         table way, zero when [4] is set
+[7:6]     slot        slot in the bucket, zero when [4] is set
 [15:8]    row         table row, or the overflow entry number when [4] is set
 [19:16]   table       the command's table for table insert, table delete and
                       set tuple, else zero
@@ -282,7 +282,7 @@ Exception classes
 The key extractor parses Ethernet with up to two VLAN tags (TPID 0x8100 or
 0x88A8), IPv4 with options, IPv6 with up to three extension headers (next
 header 0 hop-by-hop, 43 routing, 44 fragment, 60 destination options, 51
-authentication header), then TCP (6), UDP (17), ICMP (1, IPv4) or ICMPv6 (58,
+authentication header) in any order, and a type may repeat, then TCP (6), UDP (17), ICMP (1, IPv4) or ICMPv6 (58,
 IPv6). A header that fails a check gets an exception class and the action
 that software has programmed for that class. The class never changes the
 latency.
@@ -308,15 +308,16 @@ The checks run in this order and the first failure wins:
    extension header is chain past window, whatever its position, and none of
    its bytes are checked. The next-header and length bytes
    of each extension header are needed, and for a fragment header also its
-   offset bytes. Truncated when a needed byte lies at or past the datagram end
-   or LEN, else chain past window when it lies at or past byte 128. Then a
+   offset bytes. Truncated when any needed byte of the step lies at or past
+   the datagram end or LEN, else chain past window when any lies at or past
+   byte 128. Then a
    fragment header with a non-zero offset is non-first fragment and ends the
    walk. The extension header length is (len + 1) x 8 bytes, 8 for a fragment
    header and (len + 2) x 4 for an authentication header.
 5. Upper layer. TCP and UDP need their four port bytes, ICMP and ICMPv6 their
-   type and code bytes. Truncated when a needed byte lies at or past the
-   datagram end or LEN, else chain past window when it lies at or past byte
-   128. Other protocols need no bytes.
+   type and code bytes. Truncated when any needed byte of the step lies at or
+   past the datagram end or LEN, else chain past window when any lies at or
+   past byte 128. Other protocols need no bytes.
 
 The key of a header with an exception holds exactly the fields below, and
 every other field is zero. ``in_port`` is always kept. The family is set
@@ -376,7 +377,8 @@ Offset  Name             Access  Reset        Content
                                               version (1.0)
 0x004   PARAMS           RO      build        [7:0] NUM_TABLES, [15:8] log2 ROWS_PER_WAY,
                                               [23:16] OVERFLOW_ENTRIES, [31:24] pipeline depth
-0x008   STATE            RO      0            [0] initialization done, [1] generation G,
+0x008   STATE            RO      0            [0] initialization done, set one cycle
+                                              before [7:4] leaves 0, [1] generation G,
                                               [2] engine busy, [7:4] engine state,
                                               [11:8] command FIFO level, [20:16] status FIFO
                                               level
@@ -524,8 +526,9 @@ When requests meet
   either.
 - An EXC_ACTION write gives the old action to every header accepted more than
   28 cycles before the first handshake of the write and the new action to
-  every header accepted after the write response. A header accepted in
-  between may get either value, but never a mix of the two.
+  every header accepted in or after the cycle in which ``s_axil_bvalid``
+  rises. A header accepted in between may get either value, but never a mix
+  of the two.
 - A commit and headers in flight: each header sees the generation it was
   tagged with, in full. The flip comes after the push of the commit is
   performed and before its status is pushed, so headers accepted up to the
@@ -585,6 +588,7 @@ stays low until the initialization has ended, and ``m_res_tvalid``,
 ``s_axil_bvalid`` and ``s_axil_rvalid`` are low in reset. The release of
 ``rst_n`` passes a two-flop synchronizer and then the AXI4-Lite port enable
 register, so the AXI4-Lite ready outputs can stay low for three cycles after
-the release. The AXI4-Lite slave accepts accesses from then on, also
+the release. A low pulse of ``rst_n`` of any length resets the block, also
+one with no clock edge inside it. The AXI4-Lite slave accepts accesses from then on, also
 during the table initialization. An access that is open when reset is
 asserted is dropped without a response and leaves no trace after the reset.

@@ -118,7 +118,7 @@ on the released RTL unless the row says otherwise.
 | Target of the requirements | Result | Make target |
 |---|---|---|
 | 595 Mpps: 595/600 headers per cycle at 600 MHz, back to back | 100,000 headers in 100,000 cycles (throughput) | make test |
-| 595/600 headers per cycle while one insert per 6,000 cycles runs against tables at 85% load | 0.9985 and 0.9983 headers per cycle on seeds 1 and 2; 100 of 100 offered inserts completed on each, mean insert time 1,388 and 2,015 cycles, longest 9,878 and 15,878, command FIFO peak 3 and 6 of 8, no backlog growth (insert_rate_target) | make test-long |
+| 595/600 headers per cycle while one insert per 6,000 cycles runs against tables at 85% load | 0.9985 and 0.9983 headers per cycle on seeds 1 and 2, each insert with a delete in its table and a commit every ten inserts; 100 of 100 offered inserts completed on each, mean insert time 1,388 and 2,015 cycles, longest 9,878 and 15,878, command FIFO peak 3 and 6 of 8, no backlog growth (insert_rate_target) | make test-long |
 | Fixed latency of at most 40 cycles for every header, malformed or not | 28 cycles for every header that met an empty result queue, malformed or not (every top-level test); 28 cycles for every header accepted with the sink ready, also when the sink was released at the edge of its acceptance with 28 results ahead (sink_stall_bound) | make test |
 | At least 90% fill of every tuple table on random keys before its first insert failure, kick bound 128 | lowest table 91% at 32 rows, 94% at 128 rows and 94% at 256 rows (fill_target) | make test-long |
 | Random-mutation campaign of at least 200,000 headers, no hang, exception counts printed | one run of 200,000 headers in 264,526 cycles and three of 50,000 in 73,874 to 78,179 cycles, every result checked, the class counts of the parsing model and of the results equal and printed (mutation_campaign) | make test-long |

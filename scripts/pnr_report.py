@@ -7,10 +7,14 @@ from pathlib import Path
 
 NUMBER = r"-?[0-9][-+0-9.eE]*"
 CORNERS = ("WC", "BC")
+# 600 MHz of the requirements, as the SDC states it
+CLOCK_PERIOD_PS = 1667
 FINISH_METRICS = {
     "setup_ws": "finish__timing__setup__ws",
     "setup_tns": "finish__timing__setup__tns",
     "hold_ws": "finish__timing__hold__ws",
+    "hold_tns": "finish__timing__hold__tns",
+    "routed": "finish__route__routed",
     "core_area": "finish__design__core__area",
     "utilization": "finish__design__instance__utilization",
     "stdcells": "finish__design__instance__count__stdcell",
@@ -79,6 +83,15 @@ def worst_path(text, title, path):
     return corner, slack
 
 
+def capture_period(text, path):
+    """Latest capture edge of the setup paths, which is the period for single-cycle paths."""
+    edges = [float(edge) for edge in
+             re.findall(rf"^\s*{NUMBER}\s+({NUMBER})\s+clock clk \(rise edge\)$", text, re.MULTILINE)]
+    if not edges:
+        fail(f"no clock edge in the setup paths of {path}")
+    return max(edges)
+
+
 # The metrics keep six significant digits and the report two decimals.
 def agree(name, metric, report_value, path):
     if abs(metric - report_value) > 0.01 + 1e-5 * abs(report_value):
@@ -136,25 +149,49 @@ def main():
     hold_corner, hold_slack = worst_path(
         section(found, "finish report_checks -path_delay min", rpt), "path_delay min", rpt)
     figures["hold_ws"] = agree("hold worst slack", figures["hold_ws"], hold_slack, rpt)
+    period = capture_period(section(found, "finish report_checks -path_delay max", rpt), rpt)
 
     rows = [
+        ("clock period (ps)", f"{period:.2f}", ""),
         ("setup worst slack (ps)", f"{figures['setup_ws']:.2f}", f"worst path at {setup_corner}"),
         ("setup total negative slack (ps)", f"{figures['setup_tns']:.2f}", "WC and BC"),
         ("hold worst slack (ps)", f"{figures['hold_ws']:.2f}", f"worst path at {hold_corner}"),
+        ("hold total negative slack (ps)", f"{figures['hold_tns']:.2f}", "WC and BC"),
         ("core area (um2)", f"{figures['core_area']:.1f}", ""),
         ("utilization (%)", f"{100 * figures['utilization']:.1f}", ""),
         ("standard cells", f"{figures['stdcells']}", ""),
         ("macros", f"{figures['macros']}", ""),
         ("routing DRC violations", f"{drc}", ""),
+        ("all nets routed", "yes" if figures["routed"] == 1 else "no", "design_is_routed"),
         ("last stage finished", reached, ""),
     ]
+
+    # SIGN-OFF
+    # A TNS over both corners is negative exactly when one corner's TNS is.
+    problems = []
+    if abs(period - CLOCK_PERIOD_PS) > 0.005:
+        problems.append(f"clock period {period:.2f} ps, expected {CLOCK_PERIOD_PS} ps")
+    for name, label in (("setup_ws", "setup WNS"), ("setup_tns", "setup TNS"),
+                        ("hold_ws", "hold WNS"), ("hold_tns", "hold TNS")):
+        if figures[name] < 0:
+            problems.append(f"{label} {figures[name]:.2f} ps")
+    if drc > 0:
+        problems.append(f"routing DRC count {drc}")
+    if figures["routed"] != 1:
+        problems.append("unrouted nets")
+    if unfinished:
+        problems.append(f"stages {' '.join(unfinished)} did not finish")
+
     lines = [f"{args.unit} on ASAP7, corners {' '.join(CORNERS)}", ""]
     lines += [f"{name:<34}{value:>12}  {note}".rstrip() for name, value, note in rows]
     lines += ["", "Slack and TNS are the worst over WC and BC, as the flow reports them.",
-              "The corner of the worst path comes from its path report."]
+              "The corner of the worst path comes from its path report.", ""]
+    lines.append("FAIL: " + ", ".join(problems) if problems else "PASS")
     text = "\n".join(lines) + "\n"
     Path(args.output).write_text(text)
     print(text, end="")
+    if problems:
+        fail("sign-off missed: " + ", ".join(problems))
 
 
 if __name__ == "__main__":

@@ -18,6 +18,8 @@ TOP_LABEL = "top level"
 PORT_LABEL = "port"
 NUMBER = r"-?[0-9][-+0-9.eE]*"
 PATH_COUNT = 20
+# 600 MHz of the requirements, as the SDC states it
+CLOCK_PERIOD_PS = 1667
 UNIT_LABELS = dict(UNITS)
 
 
@@ -158,8 +160,23 @@ def main():
     for slack, start, end in paths:
         lines.append(f"{slack:>9.1f}  {pin_unit(start):<20}{pin_unit(end):<20}{start} -> {end}")
 
+    # SIGN-OFF
+    problems = []
+    if abs(period - CLOCK_PERIOD_PS) > 0.005:
+        problems.append(f"clock period {period:.2f} ps, expected {CLOCK_PERIOD_PS} ps")
+    if wns < 0:
+        problems.append(f"setup WNS {wns:.1f} ps")
+    if tns < 0:
+        problems.append(f"setup TNS {tns:.1f} ps")
+    lines.append("")
+    lines.append("FAIL: " + ", ".join(problems) if problems else "PASS")
+
+    text = "\n".join(lines) + "\n"
     with open(args.output, "w") as output:
-        output.write("\n".join(lines) + "\n")
+        output.write(text)
+    print(text, end="")
+    if problems:
+        fail("sign-off missed: " + ", ".join(problems))
 
 
 if __name__ == "__main__":

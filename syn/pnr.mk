@@ -32,6 +32,9 @@ export PLACE_DENSITY    = $(or $(PNR_DENSITY),0.60)
 
 export NUM_CORES := $(shell n=$$(nproc); echo $$(( n < 4 ? n : 4 )))
 
+# SIGN-OFF
+export POST_FINAL_REPORT_TCL = $(CHN_ROOT)/syn/chn_routed.tcl
+
 # CLOCK TREE
 # In the tuple table the dummy loads that balance the macro tree against the register tree
 # found no legal site between the macro halos, so there the trees are balanced by buffers only.

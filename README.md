@@ -74,9 +74,9 @@ make coverage-check  # line, branch and cover-point coverage of the make test ru
 make coverage  # adds toggle coverage of the top's ports and interconnect (outside CI)
 make mutants   # the one-line faults of dv/mutants/mutants.tsv, each on a copy of the RTL
 make checker-faults  # a planted fault per checker assertion, each must trip exactly its assertions (outside CI)
-make synth     # full default build through the OpenROAD flow's synthesis, timed at WC (outside CI)
+make synth     # full default build through the OpenROAD flow's synthesis, timed and judged at WC (outside CI)
 make model     # rumur models of the update protocol at the package's stage numbers
-make pnr UNIT=<module>  # one unit through the OpenROAD flow at WC and BC, with its report (outside CI)
+make pnr UNIT=<module>  # one unit through the OpenROAD flow at WC and BC, with its report and sign-off verdict (outside CI)
 make gates     # 14 top-level runs on the netlist at 4/32/16 and its reset from X (outside CI)
 make gates-faults  # two deliberate result-bit faults on copies of that netlist, each must fail (outside CI)
 ```
@@ -109,11 +109,11 @@ with a table count and an overflow size that are not powers of two). The test pl
 ## Measured results
 
 This is release 1.0, and its ID register reads 0x43484E10 (version 1.0).
-It does not yet meet the layout sign-off of the requirements: the tuple
-table misses hold at BC by 8.3 ps after global routing, and five units have
-not been routed to the end (known issues). Figures are cycle counts at the
-default size unless a size is given, each from the make target in its row,
-on the released RTL unless the row says otherwise.
+It does not yet pass `make pnr`, the layout sign-off of the requirements:
+the tuple table misses hold at BC by 8.3 ps after global routing, and five
+units have not been routed to the end (known issues). Figures are cycle
+counts at the default size unless a size is given, each from the make
+target in its row, on the released RTL unless the row says otherwise.
 
 | Target of the requirements | Result | Make target |
 |---|---|---|
@@ -134,7 +134,7 @@ on the released RTL unless the row says otherwise.
 | At least 30 one-line RTL faults, each killed or proved equivalent, at most two waived | 95 rows: 84 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent by eqy or by an sby miter from reset, all ten on the current RTL (make mutant-proofs, 39 CPU-minutes); M53 waived with its reason in the table, one of the two allowed | make mutants, make mutant-proofs |
 | Update protocol models pass | both models pass, drain margin 5 cycles over the overflow check | make model |
 | 600 MHz at the slow corner, before placement | met, worst slack +471.6 ps (below) | make synth |
-| 600 MHz in layout, setup met at WC and hold at BC, no routing DRC, for every unit | met and routed by admission, the result queue, the resolver, the command and status unit and the update engine at 4 tables; met through global routing by mask and hash at 4 tables, the update engine at the default size, the key extractor and the overflow array at 16 entries; the tuple table meets setup (+8.1 ps) but misses hold by 8.3 ps after global routing (below) | make pnr |
+| 600 MHz in layout, setup met at WC and hold at BC, no routing DRC, for every unit | make pnr passes for admission; the result queue, the resolver, the command and status unit and the update engine at 4 tables met and routed in runs made before the report judged its figures; make pnr fails for mask and hash at 4 tables, the update engine at the default size, the key extractor and the overflow array at 16 entries, which met through global routing and whose detailed routing has not finished, and for the tuple table, which meets setup (+8.1 ps) but misses hold by 8.3 ps after global routing (below) | make pnr |
 | Netlist passes top-level tests and leaves reset from X | 14 top-level runs on the netlist at 4/32/16 against the reference model, and the release from reset from X in Icarus with 48 results checked; both deliberate result-bit faults on copies of the netlist caught | make gates, make gates-faults |
 | CI within its budget of 100 CPU-minutes, aimed at half an hour | passed in 36.6 CPU-minutes and 8.7 minutes on 8 cores from a clean clone with an empty HOME (each stage above); 37.1 CPU-minutes and 20.2 minutes on two cores | .ci/run |
 
@@ -176,43 +176,55 @@ without it, all on the RAM wrapper's forwarding registers).
 
 `make pnr UNIT=<module>` takes one unit through the stock OpenROAD flow for
 ASAP7 from `syn/pnr.mk` and `syn/chn_acl.sdc`, timed at WC and BC, and
-`scripts/pnr_report.py` reads the flow's reports into one table. Slack is
-the worst over both corners, as the flow reports it. Once the clock is
+`scripts/pnr_report.py` reads the flow's reports into one table. The
+target fails unless the clock period is 1,667 ps, the setup and hold worst
+slack and TNS are not negative, detailed routing leaves no DRC violation,
+OpenROAD's `design_is_routed` finds every net of the final database routed
+(`syn/chn_routed.tcl`), and every flow stage has finished. Slack and TNS are
+the worst over both corners, as the flow reports them, so a negative TNS at
+either corner shows as a negative TNS. Once the clock is
 propagated, the port budgets count from the clock's arrival at a register
 of the unit, since the neighbouring units sit on the same balanced tree.
 A tuple table's lookup and write inputs get 600 ps instead of 500 ps for
 their broadcast across the block.
 
-| Unit | Parameters | Setup WNS (ps) | Hold WNS (ps) | DRC | Cells | Result |
+| Unit | Parameters | Setup WNS (ps) | Hold WNS (ps) | DRC | Cells | make pnr |
 |---|---|---|---|---|---|---|
-| chn_admission | default, 20% utilization for its 2,110 pins | +392.8 | +39.1 | 0 | 6,161 | met, routed |
-| chn_result | default | +342.2 | +47.0 | 0 | 6,700 | met, routed |
-| chn_resolver | default | +255.7 | +26.9 | 0 | 6,213 | met, routed |
-| chn_mask_hash | 4 tables | +367.3 after global routing | no violation after global routing | not finished | 19,906 | met through global routing; detailed routing was stopped in its first iteration to free the machine for the tuple table |
-| chn_tuple_table | default, 44 macros in a fixed grid, one clock leaf buffer per macro | +197.0 after clock-tree repair, +8.1 (TNS 0) after repair at global routing | +0.02 after clock-tree repair, -8.3 (TNS -18.3) after repair at global routing | not routed | 46,075 | setup met, hold missed by 8.3 ps after global routing (design review row 29) |
-| chn_update_engine | default, 10% utilization for its 9,085 pins | +2.56 after global routing | no violation after global routing | not routed | 54,569 | met through global routing without overflow; detailed routing was killed for memory at 21.7 GB in its first iteration |
-| chn_update_engine | 4 tables, 16 overflow entries, 15% utilization | +334.7 | +27.5 | 0 | 32,341 | met, routed |
-| chn_csr | default | +333.4 | +33.9 | 0 | 39,299 | met, routed |
-| chn_overflow | 16 entries | +132.1 after global routing | no violation after global routing | not routed | 57,556 | met through global routing without overflow; detailed routing not run |
+| chn_admission | default, 20% utilization for its 2,110 pins | +392.8 | +39.1 | 0 | 6,161 | passes |
+| chn_result | default | +342.2 | +47.0 | 0 | 6,700 | met and routed, run before the report judged its figures |
+| chn_resolver | default | +255.7 | +26.9 | 0 | 6,213 | met and routed, run before the report judged its figures |
+| chn_mask_hash | 4 tables | +367.3 after global routing | no violation after global routing | not finished | 19,906 | fails: detailed routing was stopped in its first iteration to free the machine for the tuple table (met through global routing) |
+| chn_tuple_table | default, 44 macros in a fixed grid, one clock leaf buffer per macro | +197.0 after clock-tree repair, +8.1 (TNS 0) after repair at global routing | +0.02 after clock-tree repair, -8.3 (TNS -18.3) after repair at global routing | not routed | 46,075 | fails: hold missed by 8.3 ps at BC after global routing, detailed routing not finished (design review row 29) |
+| chn_update_engine | default, 10% utilization for its 9,085 pins | +2.56 after global routing | no violation after global routing | not routed | 54,569 | fails: detailed routing was killed for memory at 21.7 GB in its first iteration (met through global routing without overflow) |
+| chn_update_engine | 4 tables, 16 overflow entries, 15% utilization | +334.7 | +27.5 | 0 | 32,341 | met and routed, run before the report judged its figures |
+| chn_csr | default | +333.4 | +33.9 | 0 | 39,299 | met and routed, run before the report judged its figures |
+| chn_overflow | 16 entries | +132.1 after global routing | no violation after global routing | not routed | 57,556 | fails: detailed routing not run (met through global routing without overflow) |
 
-The chn_admission and chn_result rows are from the RTL before the tuple
-table change of design review row 24, which does not touch them. Since those
-layouts, admission, the resolver and the result unit have changed only in
-enables, width names and the registered init_done, the overflow array has
-taken its own s17 key register (row 27) and the engine reduces the overflow
-vectors before its response register (row 28). The engine's default-size
-row is from the RTL before that change. Its 4-table row and the rows of the
-command and status unit and the overflow array are from the current RTL.
+The chn_admission row is from the current RTL and was judged by the current
+`make pnr` (peak memory 3.6 GB). The rows that say "run before the report
+judged its figures" come from flow runs that finished. Their worst slacks
+are positive at both corners, so their TNS is zero, their DRC count is
+zero, and the flow stops with an error at the end of detailed routing when
+a net is unrouted, but `make pnr` did not judge them. The chn_result row is
+from the RTL before the tuple table change of design review row 24, which
+does not touch it. Since that layout, the resolver and the result unit have
+changed only in enables, width names and the registered init_done, the
+overflow array has taken its own s17 key register (row 27) and the engine
+reduces the overflow vectors before its response register (row 28). The
+engine's default-size row is from the RTL before that change. Its 4-table
+row and the rows of the command and status unit and the overflow array are
+from the current RTL.
 A key extractor run, on
 RTL that differs from the current one only in a comment and a width cast,
 met setup after global routing (+389.5 ps) with no hold violation at 41.5k
-cells. Its detailed routing did not finish: it was stopped once for memory
-and once, in its second iteration with 11,538 violations left, by a
-shutdown of the machine.
+cells. Its detailed routing did not finish, so `make pnr` fails for it. It
+was stopped once for memory and once, in its second iteration with 11,538
+violations left, by a shutdown of the machine.
 
 ## Known issues
 
-- The tuple table is not signed off at 1,667 ps (make pnr
+- `make pnr` fails for the tuple table. It misses hold at BC by 8.3 ps
+  after global routing, and its detailed routing has not finished (make pnr
   UNIT=chn_tuple_table, run through global routing). Two attempts were
   made on the released RTL. With four macro clock pins to a clock leaf
   buffer, the macro clocks arrived up to 450 ps after the register clocks,
@@ -228,7 +240,8 @@ shutdown of the machine.
   20 to 25.
 - Detailed routing has not been run to the end for the tuple table, the
   key extractor, the overflow array at 16 entries and mask and hash at 4
-  tables, or for the update engine at the default size. The engine's
+  tables, or for the update engine at the default size, so `make pnr`
+  fails for each of them. The engine's
   detailed routing at the default size needs more than 21.7 GB. The tuple
   table's first detailed-routing iteration, at two threads on the second
   attempt above, grew from 0.6 GB to 13.0 GB over its first 20 % with no

@@ -145,7 +145,8 @@ the OpenROAD flow's Yosys step for ASAP7 with the 704 fakeregfile_128x64
 macros as library cells, and timed by OpenSTA at the slow corner (WC)
 against `syn/chn_acl.sdc` at 1,667 ps, after `repair_design -pre_placement`
 has buffered the high-fanout nets. Data pins only: recovery and removal
-checks are excluded before the reset tree is buffered.
+checks are excluded before the reset tree is buffered. The target fails
+when the clock period is not 1,667 ps or the WNS or TNS is negative.
 
 | Unit | Cells | Flops | Macros | Area (um2) |
 |---|---|---|---|---|
@@ -161,8 +162,8 @@ checks are excluded before the reset tree is buffered.
 | top level (reset, forward unit, meta delay) | 3,053 | 952 | 0 | 543 |
 | total | 729,287 | 106,020 | 704 | 293,955 |
 
-These figures are from the current RTL. Worst setup slack +471.6 ps (no
-negative slack), from the overflow's s18 entry-hit register into the first
+These figures are from the current RTL, on which `make synth` passes.
+Worst setup slack +471.6 ps (no negative slack), from the overflow's s18 entry-hit register into the first
 level of its best-hit tree. The run took 67.5 CPU-minutes at a peak of
 8.5 GB. A tuple table holds 1,562 flops: its write register, the write
 enables per macro column, the row-match flags per macro column, a masked key
@@ -182,11 +183,11 @@ slack and TNS are not negative, detailed routing leaves no DRC violation,
 OpenROAD's `design_is_routed` finds every net of the final database routed
 (`syn/chn_routed.tcl`), and every flow stage has finished. Slack and TNS are
 the worst over both corners, as the flow reports them, so a negative TNS at
-either corner shows as a negative TNS. Once the clock is
-propagated, the port budgets count from the clock's arrival at a register
-of the unit, since the neighbouring units sit on the same balanced tree.
-A tuple table's lookup and write inputs get 600 ps instead of 500 ps for
-their broadcast across the block.
+either corner shows as a negative TNS. Once the clock is propagated, the
+port budgets count from the clock's arrival at a register of the unit,
+since the neighbouring units sit on the same balanced tree. A tuple
+table's lookup and write inputs get 600 ps instead of 500 ps for their
+broadcast across the block.
 
 | Unit | Parameters | Setup WNS (ps) | Hold WNS (ps) | DRC | Cells | make pnr |
 |---|---|---|---|---|---|---|

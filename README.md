@@ -112,9 +112,8 @@ with a table count and an overflow size that are not powers of two). The test pl
 
 This is release 1.0, and its ID register reads 0x43484E10 (version 1.0).
 It does not yet pass `make pnr`, the layout sign-off of the requirements:
-nine of the twelve units pass, and the key extractor, the overflow array and
-the tuple table do not finish detailed routing within this machine's memory
-(known issues). Figures are cycle
+eleven of the twelve units pass, and the tuple table does not (known
+issues). Figures are cycle
 counts at the default size unless a size is given, each from the make
 target in its row, on the released RTL unless the row says otherwise.
 
@@ -137,7 +136,7 @@ target in its row, on the released RTL unless the row says otherwise.
 | At least 30 one-line RTL faults, each killed or proved equivalent, at most two waived | 95 rows: 84 killed; M18, M35, M42, M45, M68, M69, M85, M86, M87 and M94 proved equivalent by eqy or by an sby miter from reset, all ten on the current RTL (make mutant-proofs, 39 CPU-minutes); M53 waived with its reason in the table, one of the two allowed | make mutants, make mutant-proofs |
 | Update protocol models pass | both models pass, drain margin 5 cycles over the overflow check | make model |
 | 600 MHz at the slow corner, before placement | met, worst slack +471.6 ps (below) | make synth |
-| 600 MHz in layout, setup met at WC and hold at BC, no routing DRC, for every unit | passes for the reset synchronizer, admission, mask and hash at 4 tables, the forward unit, the meta delay line, the resolver, the result queue, the update engine at 4 tables and 16 overflow entries and the command and status unit; fails for the key extractor and the overflow array at 16 entries, which meet timing after global routing but whose detailed routing has not finished within 23 GB, and for the tuple table, which misses hold by 8.3 ps after global routing (below) | make pnr |
+| 600 MHz in layout, setup met at WC and hold at BC, no routing DRC, for every unit | passes for the reset synchronizer, admission, the key extractor, mask and hash at 4 tables, the forward unit, the meta delay line, the overflow array at 16 entries, the resolver, the result queue, the update engine at 4 tables and 16 overflow entries and the command and status unit; fails for the tuple table (known issues) | make pnr |
 | Netlist passes top-level tests and leaves reset from X | 14 top-level runs on the netlist at 4/32/16 against the reference model, and the release from reset from X in Icarus with 48 results checked; both deliberate result-bit faults on copies of the netlist caught | make gates, make gates-faults |
 | CI within its budget of 100 CPU-minutes, aimed at half an hour | passed in 61.4 CPU-minutes and 14.8 minutes on 8 cores beside a gate-level build, from a clean clone with an empty HOME (each stage above); 36.6 CPU-minutes and 8.7 minutes in an earlier run, 37.1 and 20.2 on two cores | .ci/run |
 
@@ -182,8 +181,10 @@ The block is far past 40,000 cells at every size, so `make pnr` lays it out
 unit by unit. Each unit of the top goes through the stock OpenROAD flow for
 ASAP7 from `syn/pnr.mk` and `syn/chn_acl.sdc`, timed at WC and BC, and
 `scripts/pnr_report.py` reads the flow's reports into one table per unit.
-Units of over 40,000 cells at the default size are laid out at the smallest
-size of the parameter range, and `syn/pnr.mk` gives each unit's size and
+Mask and hash, the overflow array and the update engine, each past 40,000
+cells at the default size, are laid out at 4 tables and 16 overflow
+entries, the meta delay line at the top's 6 bits and 2 stages, and the
+other units at the default size. `syn/pnr.mk` gives each unit's size and
 floorplan, so `make pnr UNIT=<module>` lays out one unit exactly as the full
 run does. The full run then runs `make gates` and prints one verdict line per
 unit. A unit fails unless the clock period is 1,667 ps, the setup and hold
@@ -206,12 +207,12 @@ slots.
 |---|---|---|---|---|---|---|---|
 | chn_reset_sync | die 10.8 um | +1,030.4 | +33.8 | 0 | 76 | under 1 GB | passes |
 | chn_admission | default, 20% utilization for its 2,110 pins | +392.8 | +39.1 | 0 | 6,161 | 3.6 GB | passes |
-| chn_key_extract | default, 40% utilization, density 0.55 | +461.0 after global routing | +29.9 after global routing | not finished | 41.6k | over 15.1 GB | fails (known issues) |
+| chn_key_extract | default, 40% utilization, density 0.55 | +516.3 | +29.8 | 0 | 43,784 | 15.6 GB | passes |
 | chn_mask_hash | 4 tables | +112.1 | +30.8 | 0 | 26,124 | 8.0 GB | passes |
 | chn_write_forward | default | +504.7 | +19.3 | 0 | 4,173 | 2.6 GB | passes |
-| chn_tuple_table | default, 44 macros in a fixed grid | +8.1 after global routing | -8.3 after global routing | not routed | 46,075 | 19 GB at 80% of the first routing pass | fails (known issues) |
+| chn_tuple_table | default, 44 macros in a fixed grid | — | — | — | 46,075 | — | fails (known issues) |
 | chn_pipe_delay | the top's meta delay line (6 bits, 2 stages) | +1,027.7 | +34.1 | 0 | 76 | 1.0 GB | passes |
-| chn_overflow | 16 entries | +132.1 after global routing | +29.8 after global routing | not finished | 57,556 | over 18.3 GB | fails (known issues) |
+| chn_overflow | 16 entries | +178.9 | +30.9 | 0 | 57,556 | 19.0 GB | passes |
 | chn_resolver | default | +294.6 | +25.6 | 0 | 5,958 | 3.0 GB | passes |
 | chn_result | default | +342.2 | +47.0 | 0 | 6,700 | 3.3 GB | passes |
 | chn_update_engine | 4 tables, 16 overflow entries, 38% utilization | +332.7 | +29.1 | 0 | 30,670 | 11.1 GB | passes |
@@ -219,12 +220,12 @@ slots.
 
 Every row that passes is from the current RTL and settings, judged by the
 current report, in runs of `make pnr UNIT=<module>` or of the same flow
-calls split before detailed routing. The rows that fail give their best
-figures from runs that did not finish. The whole `make pnr` has not been run
-in one go, and `make gates` has not been run since the release it is listed
-for in the results table. A full run takes several hours on 8 cores and
-needs more memory than this 23 GB machine has, since the overflow array's
-detailed routing alone passed 18.3 GB.
+calls split before detailed routing. Peak memory is the largest resident
+size of the flow's processes. `make pnr` runs its units one after another,
+so it needs the memory of its largest unit; of the units that finish, that
+is the overflow array. The whole `make pnr` has not been run in one go, and
+`make gates` has not been run since the release it is listed for in the
+results table.
 
 ## Known issues
 
@@ -242,25 +243,6 @@ detailed routing alone passed 18.3 GB.
   macro read loses that much to the s20 compare and every macro write
   input needs that much hold delay. Its first detailed-routing pass grew to
   19.0 GB at 80 % in a 248 um die and was stopped there.
-- `make pnr` fails for the overflow array at 16 entries. It meets timing
-  after global routing (setup +132.1 ps, hold +29.8 ps, no overflow, 0.50 m
-  of wire, 57,556 cells in a 131.5 um die), and its detailed routing was
-  ended by the kernel for memory at 18.3 GB in its first pass, since the
-  machine has 23 GB. Each entry stores its 308-bit mask, which it could
-  decode from its stored descriptor instead (about 22 % less area in a unit
-  synthesis); that change has not been made or tested.
-- `make pnr` fails for the key extractor. At 40 % utilization and a
-  placement density of 0.55 it meets timing after global routing (setup
-  +461.0 ps, hold +29.9 ps, no overflow), and its detailed routing left
-  11,541 violations after the first pass and 8,480 at 30 % of the second,
-  at 15.1 GB, where it was stopped. At 50 % and 0.60 an earlier run had
-  11,538 violations in its second pass.
-- Detailed routing memory grows with the die area, from about 3 GB for a
-  40 um die to 11 GB for a 100 um die and over 14 GB for a 130 um die, so
-  `make pnr` as a whole needs more than 23 GB for the key extractor, the
-  overflow array and the tuple table, and takes several hours on 8 cores.
-  It has not been run in one go. Its units were run one at a time or side
-  by side, each by the same flow calls.
 - `make gates-faults` holds the top priority bit and the top rule-index
   bit at zero, each in its own copy of the netlist. Both copies failed
   random_lookup (both seeds), commit_midflight and latency, and passed the
@@ -329,8 +311,8 @@ detailed routing alone passed 18.3 GB.
   layouts give these inputs a 500 ps budget but cannot show the wires
   between the units. The s17 key of mask and hash no longer drives the
   overflow compares (design review row 27), and the engine reduces the
-  overflow match and free vectors before its response register, but the
-  overflow array has been laid out at no size.
+  overflow match and free vectors before its response register. The
+  overflow array has been laid out only on its own, at 16 entries.
 - 213 of the 215 checker assertions have been shown failing, each on its
   own planted fault (make checker-faults, 195 rows, all caught in its last
   full run, 8.6 CPU-minutes). The other two follow from others and have no
